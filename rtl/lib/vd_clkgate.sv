@@ -1,0 +1,23 @@
+// =============================================================================
+// vd_clkgate.sv : latch-based clock gate wrapper
+// =============================================================================
+
+module vd_clkgate (
+  input  logic clk_i,
+  input  logic en_i,
+  input  logic test_en_i,
+  output logic clk_o
+);
+
+  logic en_latched;
+
+  // Transparent low, so the enable cannot change while the clock is high
+  always_latch begin
+    if (!clk_i) begin
+      en_latched = en_i | test_en_i;
+    end
+  end
+
+  assign clk_o = clk_i & en_latched;
+
+endmodule
