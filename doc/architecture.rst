@@ -1,0 +1,231 @@
+=============================
+Vieste-DDRC microarchitecture
+=============================
+
+1 Design
+========
+
+The controller is one core clock domain at 400 MHz with a small APB domain for
+the register port. Eight AXI ports cut bursts into 64-byte lines and buffer
+their data. Each line is decoded by its port's address map and handed to the
+hard front end, which keeps one request per hard port and turns it into PRE,
+ACT and CAS commands. The arbiter decides one CAS and one other command per
+cycle, and the DFI block places both on their DRAM clock phases. The data path
+fetches write lines from the port buffers, encodes ECC and merges partial
+writes, and returns decoded read lines to the port buffers. The externally
+visible behaviour is specified in the interface specification. This document
+describes how it is built.
+
+2 Units
+=======
+
+The units and their storage are listed below. Units marked later are not in
+this release, and their ports into the arbiter and the DFI block are tied idle
+in vd_ddrc.
+
+.. list-table:: Units
+   :header-rows: 1
+   :widths: 14 8 44 34
+
+   * - Unit
+     - Inst.
+     - Job
+     - Storage
+   * - vd_axi_port
+     - 8
+     - AXI4 slave, line splitting, write and read buffers, per-ID order,
+       partial-write marking
+     - 32 read and 32 write trackers, 64-line write and read buffers in
+       one-port RAMs used a line wide
+   * - vd_map
+     - 8
+     - Line address to rank, bank group, bank, row and column, window and
+       partition check
+     - One pipeline register
+   * - vd_hcmd
+     - 1
+     - Hard front end, open-row policy, command queue and slot release per
+       requestor, latency measurement
+     - Open row per private bank, one request per requestor
+   * - vd_timing
+     - 1
+     - Constraint state per bank, bank group, rank and data bus, activeness
+       and earliest data start of every candidate
+     - Counters in nCK
+   * - vd_arb
+     - 1
+     - Levels 3, 2 and 1, phase placement
+     - FCFS queues per rank
+   * - vd_dp
+     - 1
+     - Write fetch and ECC encode, RMW merge, read decode, error logs
+     - 16 RMW lines, read return FIFO
+   * - vd_dfi
+     - 1
+     - DFI 1:4 command, write data and read data groups, CS and ODT, read
+       latency alignment, loss of read synchronisation
+     - Command pipeline, write line queue, read assembly
+   * - vd_csr
+     - 1
+     - APB slave, shadow and active registers, commit, logs, counters,
+       interrupt
+     - Registers, init table RAM
+   * - vd_soft
+     - later
+     - Soft scheduler, candidates per soft rank
+     - 32-entry pool
+   * - vd_ref
+     - later
+     - Refresh and update slots, ZQCS, scrub slots
+     - Timers and credit per rank
+   * - vd_pwr
+     - later
+     - Power-down, self-refresh, DFI low power, load enables
+     - Idle timers per rank
+   * - vd_init
+     - later
+     - Init table player, DFI init, training handoff
+     - None
+
+RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
+vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
+
+3 Request path
+==============
+
+A port splits a burst into line requests, at most one per cycle. A read line
+leaves only with a reserved read buffer slot and a write line only once its
+data is complete in the write buffer. vd_map registers each line and either
+passes the decoded request on or returns a rejection, which the port completes
+with DECERR. Hard requests go to vd_hcmd. In this release soft requests stall
+at the map output, because vd_soft is not present.
+
+vd_hcmd accepts a port's line when the port has no request in the back end,
+pulses the start trace, and looks up the open row of the target bank in the
+port's table. It then presents the head of the port's command sequence (PRE,
+ACT, CAS, or the RMW read and write) to vd_arb as a registered candidate. It
+replaces the head as soon as vd_arb reports it issued, so the new head is
+presented in the cycle after the decision. vd_arb passes over a requestor for
+one cycle after it issued, because its level 3 slots may still hold the old
+command, so the requestor's next command can be decided three cycles after the
+previous one. A new request or a stored RMW line can have its command decided
+two cycles later. The request ends at the last data beat of its last CAS,
+computed from the decision cycle and phase, and the next line is accepted in
+the following cycle. A partial write presents its write only after vd_dp
+reports the old line stored in the RMW entry of its port.
+
+4 Command scheduling
+====================
+
+vd_timing counts every constraint in nCK relative to the start of the current
+cycle. For each bank, bank group and rank it holds the earliest clock of each
+command kind, and for the data bus the end of the last burst and its rank. A
+command on phase p moves each limit it affects to p plus the constraint.
+
+The decision loop closes in one cycle, so it holds only a select, a compare,
+the arbitration and a select. The stages are:
+
+1. Every candidate source (each hard rank's level 3 CAS queue and PRE/ACT
+   scan, and later each soft rank) registers its best two candidates one cycle
+   ahead.
+2. For each registered candidate vd_timing precomputes its earliest legal
+   phase and data start under every possible previous decision (no command,
+   or the previous CAS or PRE/ACT on each phase), together with the limits it
+   would leave behind on each phase.
+3. In the decision cycle the registered previous decision selects the right
+   precomputed values, levels 2 and 1 choose the CAS and the PRE/ACT, and the
+   timing state update is a one-hot select of the precomputed limits.
+4. A candidate that issued in the previous cycle, or whose bank was
+   precharged or activated in the previous cycle, is dropped and the second
+   candidate stands in, so a source can issue in consecutive cycles.
+
+The decided commands (cas_issue and pa_issue) go to vd_hcmd, vd_dp, vd_csr
+and vd_dfi. vd_dfi delays them by CmdDelay (3) cycles to the DFI, which gives
+the write data fetch time to meet the smallest write latency. vd_timing and
+vd_arb take the number of ranks, requestors per rank and counter width as
+parameters, so the same RTL runs in the formal proofs at four ranks, two
+requestors each and 3-bit counters.
+
+5 Data path
+===========
+
+The write and read pipelines have the fixed delays below, counted in cycles
+from the decision cycle t of the CAS.
+
+.. list-table:: Write pipeline
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Step
+   * - t
+     - Write CAS decided, seen by vd_dp in cas_issue
+   * - t + 1
+     - Line requested from the port's write buffer (wbuf_rd_o, port and slot)
+   * - t + 3
+     - Write command on the DFI (CmdDelay 3)
+   * - t + 3
+     - Data and strobes back from the port (WbufRdDelay 2), merged with the
+       RMW entry when the CAS is an RMW write, and encoded
+   * - t + 4
+     - Encoded 576-bit line at vd_dfi (WrLineDelay 4), driven on the DFI from
+       the next cycle at tphy_wrlat and tphy_wrdata after the command
+
+A read CAS pushes its tag (port, slot, RMW entry, bank address) into the
+64-entry return FIFO of vd_dp when it is decided. vd_dfi asserts rddata_en,
+registers the PHY read data, and collects the four data phases of each read in
+command order. The first read after reset or after a recovery runs alone and
+sets the PHY latency that every later read must meet exactly, so a missing,
+late or extra phase is caught before any line moves on. vd_dfi hands whole
+lines to vd_dp two cycles after the last data phase. vd_dp decodes each beat,
+pops the FIFO and writes the line into the port's read buffer, or, for an RMW
+read, into the port's RMW entry, reporting rmw_done RmwStoreDelay (2) cycles
+after the line arrives. RMW entries 0 to 7 belong to the hard ports and
+entries 8 to 15 will be shared by soft requests. On a loss of read
+synchronisation vd_dfi pulses rd_sync_loss and blocks read CAS commands, and
+vd_dp completes every read in its FIFO with SLVERR, withdrawing RMW writes.
+
+The port buffers are one-port RAMs. The back-end side always wins, because it
+cannot stall, and the AXI side waits in a two-beat skid register. A port moves
+at most one line every two cycles on each AXI channel, so one access per cycle
+is enough on average.
+
+6 Budgets
+=========
+
+The figures below are the ones the units are sized against, for the
+DDR4-3200 timing set.
+
+.. list-table:: Budgets
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Item
+     - Figure
+   * - Controller clock
+     - 2.5 ns at the ASAP7 slow corner, where a 32-bit add takes 1.1 ns
+   * - Data bus peak
+     - One line per cycle, 512 data bits
+   * - AXI port peak
+     - 256 bits per cycle on each of R and W
+   * - CAS rate
+     - One per cycle (tCCD_S is 4 nCK)
+   * - Read return
+     - One line per cycle into one read buffer
+   * - Hard requestor rate
+     - One open read per 12 cycles and one open write per 11 cycles, since
+       the next request waits for the data end. Eight requestors reach at
+       most 0.70 lines per cycle when alternating reads and writes.
+   * - Backlogged bursts, four ranks
+     - One burst every 4 + tRTR nCK at best, 0.67 lines per cycle, against
+       the target of 0.633
+   * - Same-rank write-to-read data gap
+     - tWTR_S + CL = 26 nCK (34 with tWTR_L), longer than one round of the
+       other three ranks (18 nCK), which the level 2 rule must cover
+   * - Close-request backlog
+     - One request per tRP + tRCD + CL per requestor, well below one PRE/ACT
+       per cycle
+   * - Write line queue in vd_dfi
+     - 8 lines, for tphy_wrlat + tphy_wrdata from 12 to 32 nCK
+   * - Read return FIFO in vd_dp
+     - 64 reads, enough for the largest trddata_en and tphy_rdlat

@@ -1,0 +1,183 @@
+===========================
+Vieste-DDRC design review
+===========================
+
+1 First review
+==============
+
+The plan was reviewed before design work began by working concrete cases
+through it. The table below gives each failing case that was found, its
+severity, the fix taken or the reason for none, and the test or run that
+covers it.
+
+.. list-table:: First review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - Four ranks alternating writes and reads with CL 22, CWL 16 and tRTR 2.
+       A read of another rank would have to issue in the nCK of the write
+       before it, slips a cycle, and the bus runs at 50 percent against
+       63.3 percent.
+     - high
+     - Every timing set keeps CL - CWL <= tRTR, checked at commit. The
+       DDR4-3200 set uses CWL 20. Level 2 reorders whenever the rank in turn
+       cannot follow for any reason.
+     - wrwr_rank4, target2_inphase, target2_random, commit_refused,
+       random_timing, formal run of vd_arb
+   * - 2
+     - One rank writes then reads. tWTR_S + CL = 26 nCK (34 with tWTR_L)
+       exceeds a round of the other three ranks (18 nCK). If each other rank
+       may go ahead only once, the bus idles.
+     - high
+     - The waiting rank keeps its turn and the other ranks are served as
+       often as they can follow. The bound is derived for this rule.
+     - target2_inphase, target2_random, wtr_reorder, unit_arb
+   * - 3
+     - A backlog of row misses needs two PRE/ACT per burst but only one is
+       decided per cycle.
+     - medium
+     - None needed. One request per requestor limits each requestor to one
+       close request per tRP + tRCD + CL, far below the PRE/ACT rate.
+     - target2_random reports the close-request figure, hard_random
+   * - 4
+     - The candidate registered for the cycle after a CAS is the entry that
+       just issued, so a source can issue only every other cycle, or twice.
+     - high
+     - Every source registers its best two candidates, drops the one that
+       issued and lets the second stand in.
+     - unit_arb (two requestors of one rank back to back). Soft part not
+       built in this release; planned test: soft_b2b, target4_stream
+   * - 5
+     - The decision loop with bypass maximum, window compare, arbitration,
+       phase placement and timing update needs about 2.95 ns against 2.5 ns.
+     - high
+     - Limits are precomputed for every possible previous decision and per
+       phase, so the loop holds only select, compare, arbitration and select.
+     - Synthesis of vd_arb with vd_timing at 2.5 ns, make synth
+   * - 6
+     - A narrow write to an open row of an idle hard rank. The write becomes
+       active before the old line reaches the data path and writes unmerged
+       data. After an uncorrectable RMW read the write has issued and its B
+       never comes.
+     - high
+     - The write becomes active only after the old line is stored. On an
+       uncorrectable read it is withdrawn and the line completes with SLVERR.
+       Withdrawn lines count for B, and the bound adds the store time.
+     - narrow_idle, rmw_ue, hard_random
+   * - 7
+     - Both soft ports saturate rank 3 with narrow writes and hold every RMW
+       entry until their drain, so a hard partial write waits outside its
+       bound.
+     - high
+     - One RMW entry is reserved for each hard requestor, and soft requests
+       share the rest.
+     - Reserved entries built. Soft part not built in this release; planned
+       test: rmw_soft_saturate
+   * - 8
+     - A soft row hit and an aged miss to one bank are offered together and
+       placed on different phases, giving a read of a closed bank or a PRE
+       that breaks tRTP or tWR.
+     - high
+     - Level 1 never issues a PRE or ACT to the bank of the same cycle's CAS,
+       and a candidate whose bank was precharged or activated in the previous
+       cycle is dropped.
+     - unit_arb. Soft part not built in this release; planned test:
+       soft_same_bank
+   * - 9
+     - Two reads a cycle apart and the first one returns a cycle late. Its
+       data lands in the second read's window, passes ECC and returns with
+       OKAY, and every later read shifts.
+     - high
+     - A late or missing beat is a loss of read synchronisation. Reads stop,
+       every read in flight completes with SLVERR, RMW writes are withdrawn,
+       and reads resume after rddata_valid has stayed low for tphy_rdlat.
+     - rd_sync_loss
+   * - 10
+     - Update grants tied to rank 0's refresh. With rank 0 in self-refresh no
+       update is ever granted, paid-back refreshes grant several in one
+       tREFI, and training has no window.
+     - high
+     - A dedicated update slot opens once per tREFI whatever the rank roles
+       and states, and training is handed over before traffic starts.
+     - Not built in this release; planned test: upd_slot
+   * - 11
+     - A hard refresh window with two scrub lines, one corrected. The window
+       grows by about 150 nCK with other ranks' traffic and a held hard
+       request misses its bound.
+     - high
+     - The hard refresh slot has a fixed length for the largest scrub count
+       with every line rewritten and the worst level 2 wait. A count that
+       does not fit is refused at commit and scrubbing stops at the slot end.
+     - Not built in this release; planned test: scrub_hard
+   * - 12
+     - A hard read arrives just after power-down entry and waits tCKE, then
+       tXP, 18 nCK against the 10 counted, plus the DFI low-power wakeup.
+     - high
+     - The exit term is tCKE + tXP plus the wakeup when the low-power
+       handshake may run, and the commit checks it against the budget.
+     - Not built in this release; planned test: pd_exit
+   * - 13
+     - A short idle timer drops CKE during write recovery because tRDPDEN and
+       tWRPDEN are not tracked.
+     - medium
+     - Both are tracked in vd_timing and checked by the device model.
+     - Not built in this release; planned test: pd_entry
+
+2 Second review
+===============
+
+The revised plan was reviewed the same way. Its findings are below.
+
+.. list-table:: Second review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - A read after self-refresh exit waits only tXS and reaches the DRAM
+       before its DLL has locked.
+     - high
+     - No read of the rank, whether normal, RMW or scrub, issues before
+       tXSDLL after the exit. vd_timing tracks it already.
+     - Self-refresh not built in this release; planned test: sr_exit_read
+   * - 2
+     - The PHY master is granted while rows are open, and the rows are still
+       counted as open afterwards.
+     - high
+     - Every rank is precharged, or put into self-refresh when the PHY asks
+       for it, before the acknowledge, and every row is marked closed. The
+       slot and the bound include entry, exit and re-activation.
+     - Not built in this release; planned test: phymstr_open_rows
+   * - 3
+     - Round-robin with a waiting rank keeping its turn leaves all ranks in
+       the same write or read phase, so their write-to-read waits line up and
+       target 2 is missed.
+     - high
+     - A rank served in its turn keeps the turn for one more CAS, unless that
+       would put a read behind a write, which staggers the waits of the
+       ranks.
+     - target2_inphase, target2_random, wtr_reorder, unit_arb
+   * - 4
+     - A hard requestor takes its next request before its previous data has
+       finished, so the request's latency starts before the analysis allows.
+     - high
+     - The next request is accepted only in the cycle after the last data
+       beat of the previous one.
+     - hard_random, wrwr_rank1, wrwr_rank2, wrwr_rank4
+   * - 5
+     - A refresh falls while a hard request waits, closes its row, and the
+       request waits in the CAS queue a second time.
+     - high
+     - The refresh term is one slot plus a complete ACT to data worst case
+       with all interference, added to the full wait before the slot.
+     - Not built in this release; planned test: ref_close

@@ -1,0 +1,1575 @@
+====================================
+Vieste-DDRC interface specification
+====================================
+
+1 Overview
+==========
+
+Vieste-DDRC is a DDR4-3200 memory controller for one 72-bit channel (64 data
+bits and 8 ECC bits) of four ranks. Hosts reach it through eight 256-bit AXI4
+ports, firmware through an APB4 register file and the PHY through a DFI 4.0
+interface at the 1:4 frequency ratio. The DRAM is built from x8 devices with
+16 banks in four bank groups, 17 row bits and 10 column bits.
+
+Each rank has a hard or a soft role. A hard rank serves hard ports only, and
+each hard port owns a private set of its banks, so no other port can close its
+rows. Every hard request has a latency bound that depends on the number of
+ranks, the number of ports in its rank and the timing set, and not on the
+traffic of any other port (section 12). A soft rank is shared by soft ports
+through a reordering scheduler.
+
+The controller clock clk_i runs at 400 MHz, one quarter of the DRAM clock.
+DRAM times are given in DRAM clocks (nCK, 0.625 ns at DDR4-3200) and times in
+the controller in cycles of clk_i, each of 4 nCK. A line is 64 bytes, the data
+of one BL8 burst, and fills the data bus for one cycle.
+
+This release contains the hard path: the AXI ports, the address maps, the
+hard front end, the arbiter with its timing tracker, the data path with ECC
+and read-modify-write, the DFI block and the registers. The soft scheduler,
+refresh, power management, the patrol scrubber and the init player are not
+present. Section 14 gives their behaviour for the releases that add them.
+
+1.1 Build options
+-----------------
+
+Two builds are shipped, and they differ as the table below shows.
+
+.. list-table:: Build options
+   :header-rows: 1
+   :widths: 34 33 33
+
+   * - Feature
+     - Full build
+     - BUILD=min
+   * - SECDED ECC on the data path
+     - Present, switched by ECC.ECC_EN
+     - Absent, ECC.ECC_EN has no effect
+   * - Read-modify-write of partial writes
+     - Present
+     - Present, on unprotected data
+   * - Patrol scrubber
+     - Present from the release with refresh
+     - Absent
+   * - Self-refresh
+     - Present from the release with power management
+     - Absent
+   * - Soft scheduler
+     - Reordering pool
+     - FCFS per soft rank
+
+Without ECC (BUILD=min, or ECC.ECC_EN clear) the ECC lane of every write beat
+is zero, read data is not checked and no ECC error is reported.
+
+2 Clocks and resets
+===================
+
+The controller has two clock domains, listed in the table below.
+
+.. list-table:: Clock domains
+   :header-rows: 1
+   :widths: 12 28 14 46
+
+   * - Domain
+     - Clock
+     - Reset
+     - Contents
+   * - Core
+     - clk_i, 400 MHz
+     - rst_ni
+     - AXI ports, back end, data path, DFI block, all registers
+   * - APB
+     - pclk_i, asynchronous to clk_i
+     - presetn_i
+     - APB slave and its side of the register handshake
+
+Both resets are asserted asynchronously and released through a two-stage
+synchronizer. The core leaves reset on the second rising edge of clk_i after
+rst_ni rises. The AXI ports run on clk_i, and any clock crossing on the host
+side belongs to the interconnect.
+
+2.1 Core reset
+--------------
+
+A core reset alone clears every request, buffer, register, log and counter.
+All ports are disabled afterwards, so the controller is started by a commit
+(section 8.4), and the DRAM must be initialised again (section 8.5). No port
+accepts a transfer while the logic behind it is in reset:
+
+- all AXI READY and VALID outputs are low while the core domain is in reset,
+- each APB access completes at once with PSLVERR while the core domain is in
+  reset and until its release has been synchronised into the APB domain,
+- an APB access in flight when the core reset is asserted completes with
+  PSLVERR and is never replayed.
+
+AXI transactions outstanding when rst_ni is asserted are lost without a
+response, so the AXI managers must be reset with the core domain or discard
+them. An AXI or APB access presented in the first cycle after a reset ends is
+handled normally. The DFI outputs take the values below while the core domain
+is in reset. reset_n and cke keep them until skip-init (section 8.5).
+
+.. list-table:: DFI outputs in core reset
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Output
+     - Value
+   * - reset_n
+     - 0, the DRAM is held in reset
+   * - cke, all ranks and phases
+     - 0
+   * - cs_n, all ranks and phases
+     - 1, no command
+   * - odt, wrdata_en, rddata_en
+     - 0
+   * - Status, update, PHY master and low-power outputs
+     - 0
+
+2.2 APB reset
+-------------
+
+A reset of the APB domain alone leaves the core domain, the registers, the
+active configuration and all traffic untouched. While presetn_i is low,
+pready_o and pslverr_o are low and no access is taken. An access in flight
+when presetn_i is asserted is abandoned. If the core had already taken it, it
+completes inside the core and its result is dropped, so an interrupted write
+may or may not have taken effect. Section 8.1 lists the APB responses in each
+case.
+
+3 Top-level ports
+=================
+
+The top level is module vd_ddrc. Its ports are listed in the table below.
+Struct types come from the packages vd_axi_pkg and vd_dfi_pkg.
+
+.. list-table:: vd_ddrc ports
+   :header-rows: 1
+   :widths: 22 8 26 44
+
+   * - Port
+     - Dir
+     - Type
+     - Description
+   * - clk_i
+     - in
+     - logic
+     - Core clock, 400 MHz
+   * - rst_ni
+     - in
+     - logic
+     - Core reset, active low, asynchronous
+   * - axi_req_i
+     - in
+     - axi_req_t [8]
+     - AXI4 manager-to-subordinate signals of ports 0 to 7
+   * - axi_rsp_o
+     - out
+     - axi_rsp_t [8]
+     - AXI4 subordinate-to-manager signals of ports 0 to 7
+   * - pclk_i
+     - in
+     - logic
+     - APB clock
+   * - presetn_i
+     - in
+     - logic
+     - APB reset, active low, asynchronous
+   * - psel_i, penable_i, pwrite_i
+     - in
+     - logic
+     - APB4 control
+   * - paddr_i
+     - in
+     - logic [15:0]
+     - APB4 byte address
+   * - pwdata_i
+     - in
+     - logic [31:0]
+     - APB4 write data
+   * - pstrb_i
+     - in
+     - logic [3:0]
+     - APB4 write strobes
+   * - pprot_i
+     - in
+     - logic [2:0]
+     - APB4 protection, ignored
+   * - pready_o
+     - out
+     - logic
+     - APB4 ready
+   * - prdata_o
+     - out
+     - logic [31:0]
+     - APB4 read data
+   * - pslverr_o
+     - out
+     - logic
+     - APB4 error
+   * - dfi_o
+     - out
+     - dfi_out_t
+     - DFI controller outputs for one cycle (four DRAM clocks)
+   * - dfi_i
+     - in
+     - dfi_in_t
+     - DFI PHY outputs for one cycle
+   * - irq_o
+     - out
+     - logic
+     - Interrupt, level, core domain
+   * - trace_hard_start_o
+     - out
+     - logic [8]
+     - Bit p pulses for one cycle when hard port p's request is accepted,
+       the start point of its latency (section 12.1)
+
+3.1 AXI channels
+----------------
+
+Each port carries the AXI4 signals below, packed into axi_req_t and
+axi_rsp_t. AW and AR share the struct ax_chan_t. There are no user, region or
+write ID signals.
+
+.. list-table:: AXI fields
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Field
+     - Width
+     - Use
+   * - aw, ar .id
+     - 8
+     - Transaction ID
+   * - aw, ar .addr
+     - 40
+     - Byte address
+   * - aw, ar .len
+     - 8
+     - Beats minus one
+   * - aw, ar .size
+     - 3
+     - Bytes per beat, 2^size, 0 to 5
+   * - aw, ar .burst
+     - 2
+     - FIXED (0), INCR (1), WRAP (2)
+   * - aw, ar .lock
+     - 1
+     - Exclusive access, answered as a normal access (section 4.5)
+   * - aw, ar .cache, .prot
+     - 4, 3
+     - Ignored
+   * - aw, ar .qos
+     - 4
+     - Ignored by hard ports, used by the soft scheduler
+   * - w .data, .strb, .last
+     - 256, 32, 1
+     - Write data, byte strobes, last beat
+   * - b .id, .resp
+     - 8, 2
+     - Write response
+   * - r .id, .data, .resp, .last
+     - 8, 256, 2, 1
+     - Read data and response
+   * - aw_valid, w_valid, ar_valid, b_ready, r_ready
+     - 1
+     - Handshakes from the manager
+   * - aw_ready, w_ready, ar_ready, b_valid, r_valid
+     - 1
+     - Handshakes from the controller
+
+3.2 DFI signals
+---------------
+
+dfi_out_t and dfi_in_t hold one controller cycle of a DFI 4.0 interface at
+the 1:4 ratio. Per-phase groups are arrays indexed by phase, and phase 0 is
+the first DRAM clock of the cycle. The table below maps each field to its DFI
+signal and gives its use in this release.
+
+.. list-table:: DFI fields
+   :header-rows: 1
+   :widths: 30 18 12 40
+
+   * - Field
+     - DFI signal
+     - Width
+     - This release
+   * - cmd[p].address
+     - dfi_address
+     - 17
+     - Driven, A16 to A0
+   * - cmd[p].bank, cmd[p].bg
+     - dfi_bank, dfi_bg
+     - 2, 2
+     - Driven
+   * - cmd[p].act_n, .ras_n, .cas_n, .we_n
+     - dfi_act_n, dfi_ras_n, dfi_cas_n, dfi_we_n
+     - 1 each
+     - Driven
+   * - cmd[p].cs_n
+     - dfi_cs_n
+     - 4
+     - Driven, one bit per rank
+   * - cmd[p].cke
+     - dfi_cke
+     - 4
+     - Driven, one bit per rank
+   * - cmd[p].odt
+     - dfi_odt
+     - 4
+     - Driven, one bit per rank
+   * - reset_n
+     - dfi_reset_n
+     - 1
+     - Driven
+   * - wr[p].wrdata_en
+     - dfi_wrdata_en
+     - 1
+     - Driven
+   * - wr[p].wrdata
+     - dfi_wrdata
+     - 144
+     - Driven, two beats
+   * - rden[p].rddata_en
+     - dfi_rddata_en
+     - 1
+     - Driven
+   * - init_start
+     - dfi_init_start
+     - 1
+     - Tied low
+   * - ctrlupd_req, phyupd_ack, phymstr_ack
+     - dfi\_ and the field name
+     - 1 each
+     - Tied low
+   * - lp_ctrl_req, lp_ctrl_wakeup
+     - dfi\_ and the field name
+     - 1, 4
+     - Tied low
+   * - dram_clk_disable
+     - dfi_dram_clk_disable
+     - 1
+     - Tied low
+   * - rd[p].rddata_valid, rd[p].rddata
+     - dfi_rddata_valid, dfi_rddata
+     - 1, 144
+     - Used
+   * - init_complete
+     - dfi_init_complete
+     - 1
+     - Ignored
+   * - ctrlupd_ack, phyupd_req, phyupd_type
+     - dfi\_ and the field name
+     - 1, 1, 2
+     - Ignored
+   * - phymstr_req, phymstr_cs_state, phymstr_state_sel, phymstr_type
+     - dfi\_ and the field name
+     - 1, 4, 1, 2
+     - Ignored
+   * - lp_ctrl_ack
+     - dfi_lp_ctrl_ack
+     - 1
+     - Ignored
+
+The subset has no data mask, data bus inversion, parity, CRC, chip ID,
+frequency change or per-rank data chip selects. Partial writes use
+read-modify-write instead of a data mask. Because the update and PHY master
+requests are not answered in this release, the PHY must not raise
+phyupd_req or phymstr_req.
+
+4 AXI behaviour
+===============
+
+Each port is an AXI4 subordinate. It accepts up to 32 read and 32 write
+transactions, splits each burst into 64-byte line accesses and returns
+responses in AXI order per ID. The R and W channels each sustain one beat per
+cycle.
+
+4.1 Transfers
+-------------
+
+The burst types and sizes below are supported.
+
+.. list-table:: Supported bursts
+   :header-rows: 1
+   :widths: 14 22 64
+
+   * - Burst
+     - Beats
+     - Addresses
+   * - INCR
+     - 1 to 256
+     - Each beat at the next 2^size boundary. The first beat may be unaligned.
+   * - WRAP
+     - 2, 4, 8 or 16
+     - Start aligned to 2^size, wrapping at a boundary of beats x 2^size
+   * - FIXED
+     - 1 to 16
+     - All beats at the start address
+
+All sizes from 1 byte (size 0) to 32 bytes (size 5) are supported. Narrow and
+unaligned beats use the byte lanes that AXI gives them. The manager must keep
+the AXI rules: no burst crosses a 4 KB boundary, WRAP bursts are aligned and
+of a legal length, size does not exceed 5, WLAST marks the last beat and
+write strobes are clear outside the bytes of the transfer. The port relies on
+these rules and its behaviour is not specified when they are broken. Write
+strobes are applied as given.
+
+4.2 Lines
+---------
+
+A burst is split into accesses of the 64-byte lines that its beats touch, in
+the order they are first touched. A line touched by several beats is one
+access. The one exception is a WRAP burst that starts inside a line and comes
+back to that line at its end, where the line may be accessed once or twice
+with the same result. A FIXED burst touches one line, its write beats are
+merged in beat order and its read beats all return data of one read of that
+line.
+
+A write line is sent to the DRAM only when all write data of that line has
+arrived. A write line whose 64 byte strobes are all set is a full write. Any
+other write line is a partial write, which is carried out as a read of the
+line, a merge of the new bytes under their strobes, and a write of the whole
+line (read-modify-write).
+
+4.3 Flow control
+----------------
+
+A port holds AWREADY or ARREADY low while it has 32 write or 32 read
+transactions outstanding. WREADY may stay low until the AW of the burst has
+been accepted. Reads and writes of a port are sent to the back end each in
+acceptance order, and a read may pass a write that still waits for its data.
+
+A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
+answers each line with DECERR, without a DRAM access. In this release no
+soft rank is served, so a soft port's lines inside its window are held and
+its transactions do not complete (section 14.1).
+
+4.4 Responses
+-------------
+
+Read data returns in whole bursts. The beats of one burst are sent in order
+with RLAST on the last, and bursts are not interleaved. A burst is sent once
+all its lines have their data and it is the oldest outstanding read of its ID.
+Bursts of different IDs may overtake each other.
+
+A write response is sent once each line of the burst has had its write CAS
+issued, has been rejected by the address map, or has been withdrawn after a
+failed RMW read (section 7). Write responses of one ID follow the order in
+which their AWs were accepted, and those of different IDs may overtake each
+other.
+
+Each line has a response code: DECERR when the address map rejects it, SLVERR
+when its read found an uncorrectable error or was lost to a loss of read
+synchronisation, and OKAY otherwise. Each R beat carries the code of the line
+that holds its address, so when one line of a burst fails, only the beats
+taken from that line carry SLVERR or DECERR and the others carry OKAY. For a
+full-width aligned burst these are the two beats of the line. BRESP is the
+most severe code of the burst's lines, DECERR over SLVERR over OKAY. The data
+of a beat with SLVERR or DECERR is not specified.
+
+4.5 Exclusive accesses
+----------------------
+
+AxLOCK is ignored. An exclusive access is carried out as a normal access and
+answered with OKAY, or with its error code, and never with EXOKAY. The manager
+therefore sees each exclusive access fail. An exclusive write does update
+memory.
+
+4.6 Window end
+--------------
+
+A burst that crosses the end of its port's window is split into lines as
+usual. Lines inside the window are accessed normally and lines outside get
+DECERR. A read returns data with OKAY on the beats inside and DECERR on the
+beats outside. A write updates the lines inside and its BRESP is DECERR. Each
+rejected line is offered to the DECERR log (section 5.4).
+
+5 Address map
+=============
+
+Each port has a window in the 40-bit address space. Each line address is
+decoded by the port's own address map into rank, bank group, bank, row and
+line column, or rejected. The DRAM column address of a line is its line
+column followed by three zero bits.
+
+5.1 Window
+----------
+
+A port's window covers byte addresses from B = BASE x 2^20 up to, but not
+including, B + 2^SIZE_LOG2 (PORTp_WIN and PORTp_CFG). A line address A in the
+window has the line offset L = (A - B) / 64. An address outside the window is
+rejected. Windows are expected to be aligned to their size, which the commit
+does not check.
+
+5.2 Hard ports
+--------------
+
+A hard port decodes its line offset with the bank index in the lowest bits,
+so that consecutive lines rotate over the banks of its private bank table and
+stay in the rows they opened. With n = BANKS_LOG2 (2, 3 or 4) the fields are:
+
+::
+
+   slot       = L mod 2^n
+   {bg, ba}   = BANKS[slot]            private bank table entry
+   line col   = (L / 2^n) mod 128
+   row        = L / 2^(n + 7)
+   rank       = PORTp_CFG.RANK
+
+The line is rejected when the row does not fit in 17 bits or the rank is not
+hard in the active configuration. As an example, the table below shows the
+decoding of port 0 in the map h3s1 (window 0 to 8 GiB, n = 3).
+
+.. list-table:: Hard decoding of port 0 in map h3s1
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Address
+     - Line offset L
+     - Rank, bg, ba, row, line col
+   * - 0x0_0000_0000
+     - 0
+     - 0, 0, 0, 0, 0
+   * - 0x0_0000_0040
+     - 1
+     - 0, 1, 0, 0, 0
+   * - 0x0_0000_00C0
+     - 3
+     - 0, 3, 0, 0, 0
+   * - 0x0_0000_0100
+     - 4
+     - 0, 0, 1, 0, 0
+   * - 0x0_0000_0200
+     - 8
+     - 0, 0, 0, 0, 1
+   * - 0x0_0001_0000
+     - 1024
+     - 0, 0, 0, 1, 0
+
+5.3 Soft ports
+--------------
+
+A soft port takes each field from a programmable bit position of its line
+offset (SOFT_MAP0 and SOFT_MAP1). Bits above the top of L read as zero.
+
+::
+
+   line col   = L[COL_POS  +: 7]
+   bg         = L[BG_POS   +: 2]
+   ba         = L[BA_POS   +: 2]
+   row        = L[ROW_POS  +: 17]
+   select     = L[RANK_POS +: RANK_BITS]     0 when RANK_BITS is 0
+   rank       = RANK_TBL[select]
+
+The line is rejected when the selected rank is hard in the active
+configuration. Firmware chooses positions that do not overlap. Overlapping
+fields make several addresses reach one DRAM location, and the controller
+does not detect it.
+
+5.4 Rejected lines
+------------------
+
+A rejected line causes no DRAM access and completes at once with DECERR. The
+causes are listed below.
+
+.. list-table:: DECERR causes
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Cause
+     - Ports
+   * - Port disabled
+     - All ports
+   * - Line outside the window
+     - All ports
+   * - Row does not fit in 17 bits
+     - Hard ports
+   * - PORTp_CFG.RANK is a soft rank
+     - Hard ports
+   * - RANK_TBL selects a hard rank
+     - Soft ports
+
+Each rejected line sets IRQ_STATUS.DECERR. The DECERR log keeps the first
+rejected line after it was last cleared, with its port, direction and line
+address (section 8.7).
+
+6 Ordering
+==========
+
+The table below gives the outcome wherever two requests can meet on one
+address or resource, or states that the order is free.
+
+.. list-table:: Ordering
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Two hard ports, one DRAM location
+     - Cannot happen. Hard ports share no bank, which the commit enforces.
+   * - A hard and a soft port, one DRAM location
+     - Cannot happen. Soft ports reach only soft ranks.
+   * - Two soft ports, one line
+     - Served in the order the lines reach the soft scheduler's pool. Each
+       line access is atomic (not in this release).
+   * - Write, then read of the same bytes, AR accepted after the write's B,
+       any port
+     - The read returns the written data.
+   * - Read and write of the same bytes in flight together (AR accepted
+       before the B)
+     - Free. AXI orders nothing between the read and write channels. Each line
+       of the read returns either all of the line before the write or all of
+       it after.
+   * - Two writes of one port to the same bytes
+     - The write whose AW was accepted later leaves the final value, whatever
+       their IDs.
+   * - Two transactions of one ID
+     - Responses in acceptance order (section 4.4).
+   * - Transactions of different IDs
+     - Response order is free.
+   * - Partial write (read-modify-write)
+     - Atomic. No other access to the line comes between its read and its
+       write. When the write is withdrawn the line keeps its old value.
+   * - Patrol scrub and normal traffic
+     - Atomic. The scrubber works only while all normal requests of its rank
+       is held (not in this release).
+   * - Commit during traffic
+     - Every line sent to the back end before the commit completes under the
+       old configuration, and every line sent after it uses the new one. One
+       burst may have lines on both sides.
+   * - Loss of read synchronisation
+     - Each read issued before the event ends with SLVERR. Reads issued
+       after recovery are normal (section 9.5).
+
+7 Error cases
+=============
+
+The error cases and their responses are listed below. The interrupt bits are
+set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
+(section 8.3).
+
+.. list-table:: Error cases
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Case
+     - Response
+     - Log, counter and interrupt
+   * - Line rejected by the address map (section 5.4)
+     - DECERR on the line, no DRAM access
+     - DECERR log, IRQ_STATUS.DECERR
+   * - Correctable ECC error in a read
+     - Data corrected, OKAY
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable ECC error in a read
+     - SLVERR on the line
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
+   * - Uncorrectable ECC error in an RMW read
+     - Write withdrawn, the line counts as SLVERR for BRESP and keeps its
+       old value
+     - As above
+   * - Loss of read synchronisation
+     - SLVERR on every read line issued before the event. RMW writes of
+       those reads are withdrawn with SLVERR.
+     - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC
+   * - APB access to an unmapped address
+     - PSLVERR, PRDATA zero, no effect
+     - None
+   * - APB write to a read-only register or field
+     - Ignored, no error
+     - None
+   * - APB write to a configuration register during a commit
+     - PSLVERR, no effect
+     - None
+   * - APB access while the core domain is in reset
+     - PSLVERR (section 2.1)
+     - None
+   * - Commit with a failing check
+     - Configuration unchanged, code in STATUS.CODE
+     - IRQ_STATUS.COMMIT
+   * - AXI access that breaks the AXI rules of section 4.1
+     - Not specified
+     - None
+
+An uncorrectable error counts once per line, and the log records the first
+failing beat of the line. Correctable errors in a line with an uncorrectable
+error are not reported separately.
+
+8 Registers
+===========
+
+Firmware configures the controller through shadow registers and makes them
+active with a commit, which first quiesces the controller. Status, logs,
+counters and the largest observed latency of each hard port and request type
+are read-only. The largest latency registers use the latency of section 12.1
+and count a partial write under its write type. The register file is
+described below.
+
+.. include:: registers.rst
+
+9 DFI
+=====
+
+The DFI block places up to two commands in each controller cycle, one CAS and
+one other command, each on its own phase. DFI times below are counted in DRAM
+clocks from the DRAM clock of the command on the DFI. The DRAM clock of phase
+q in DFI cycle D is 4D + q.
+
+9.1 Commands
+------------
+
+A command decided in cycle t on phase p is driven in cmd[p] of dfi_o in
+cycle t + CmdDelay (3). Commands use the DDR4 encoding in the table below,
+with A16, A15 and A14 also carrying RAS_n, CAS_n and WE_n. Phases without a
+command have cs_n high on all ranks.
+
+.. list-table:: Command encoding
+   :header-rows: 1
+   :widths: 16 10 20 54
+
+   * - Command
+     - act_n
+     - ras_n cas_n we_n
+     - Address and bank
+   * - ACT
+     - 0
+     - row bits 16:14
+     - address = row, bg and bank
+   * - PRE
+     - 1
+     - 0 1 0
+     - A10 = 0, bg and bank
+   * - PREA
+     - 1
+     - 0 1 0
+     - A10 = 1
+   * - RD
+     - 1
+     - 1 0 1
+     - A9:A0 = {line col, 000}, A10 = 0, A12 = 1 (BL8), bg and bank
+   * - WR
+     - 1
+     - 1 0 0
+     - As RD
+   * - REF
+     - 1
+     - 0 0 1
+     - None
+   * - ZQCS, ZQCL
+     - 1
+     - 1 1 0
+     - A10 = 0 for ZQCS, 1 for ZQCL
+   * - MRS
+     - 1
+     - 0 0 0
+     - bg and bank select the mode register, address carries the value
+
+cs_n is low only for the target rank, and only on the phase of its command.
+cke of each rank holds its value from phase to phase. It falls on the phase
+of a power-down or self-refresh entry (self-refresh entry is a REF with cke
+low) and rises on the phase of an exit, which is driven with cs_n high. In
+this release the only cke change is the rise at skip-init. reset_n follows the
+DRAM reset of section 8.5.
+
+9.2 ODT
+-------
+
+For a write to rank t, every rank whose bit is set in ODT_WR_MAP entry t
+drives odt high for 6 DRAM clocks from the write command's clock. For a read
+of rank t, every rank set in ODT_RD_MAP entry t drives odt high for 6 DRAM
+clocks starting CL - CWL clocks after the read command's clock. Overlapping
+windows merge.
+
+9.3 Write data
+--------------
+
+For a write command on DRAM clock n, wrdata_en is high on clocks
+n + tphy_wrlat to n + tphy_wrlat + 3, and wrdata carries the line on clocks
+n + tphy_wrlat + tphy_wrdata to n + tphy_wrlat + tphy_wrdata + 3. The k-th of
+these clocks carries beats 2k in bits 71:0 and 2k + 1 in bits 143:72. Each
+beat holds data bits 63:0 and ECC bits 71:64. Beat 0 holds line bytes 0 to 7.
+
+9.4 Read data
+-------------
+
+For a read command on DRAM clock n, rddata_en is high on clocks n + trddata_en
+to n + trddata_en + 3. The PHY returns each read as four consecutive valid
+phases of rddata_valid, with beats in the same order and bit positions as
+write data, and returns reads in command order.
+
+The controller learns the PHY's read latency from the first read after a core
+reset or after a loss of read synchronisation. That read is issued alone. No
+other read command issues from the cycle after its decision until its data
+has arrived and rddata_valid has then stayed low for one more cycle. Its four
+data phases must follow each other and must all arrive no later than
+tphy_rdlat clocks after its last rddata_en clock. The delay from its first
+rddata_en clock to its first data phase becomes the learned latency. Every
+later read must deliver its four data phases exactly the learned latency after
+its rddata_en clocks. The controller hands a line to the data path 2 cycles
+after the cycle of its last data phase, and 3 cycles for the learning read.
+
+9.5 Loss of read synchronisation
+--------------------------------
+
+Read data carries no tag, so a late or missing beat cannot be told from the
+next read's data. The controller therefore treats each of these events as a
+loss of read synchronisation:
+
+- a valid data phase that the learning read does not expect, before its
+  first rddata_en clock, after its fourth data phase or in the idle cycle
+  that follows,
+- a learning read whose data phases are not consecutive or not all there
+  tphy_rdlat clocks after its last rddata_en clock,
+- once the latency is learned, a cycle in which the valid data phases differ
+  from the phases expected at the learned latency.
+
+On the event every read that has been issued and not yet completed, including
+reads whose command has not yet reached the DFI, completes with SLVERR, and
+their RMW writes are withdrawn. RD_SYNC_COUNT counts the event and
+IRQ_STATUS.RD_SYNC is set. No read command issues until no read is expected
+any more and rddata_valid has then stayed low for ceil(tphy_rdlat / 4)
+cycles, or one cycle when tphy_rdlat is 0. Data phases that arrive in that
+time are discarded and never returned as data. Writes continue throughout.
+The next read learns the latency again and queued reads follow it. A hard
+request held by a recovery is not covered by the latency bound.
+
+9.6 DFI timing values
+---------------------
+
+The DFI timing values are set in DFI0 in DRAM clocks. A commit whose write
+latency values break the limits below is refused with TimingRel (code 4). The
+read values need no limit beyond their field widths.
+
+.. list-table:: Limits on DFI timing
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Limit
+     - Reason
+   * - tphy_wrlat + tphy_wrdata >= 12
+     - The encoded line reaches the DFI block WrLineDelay (4) cycles after the
+       CAS decision and passes the line queue and the output register, so its
+       first beat can be on the DFI 3 cycles after the write command, 12
+       clocks after a command on phase 0.
+   * - tphy_wrlat + tphy_wrdata <= 32
+     - The write line queue holds 8 lines.
+
+10 DRAM timing
+==============
+
+10.1 Timing set
+---------------
+
+The timing set holds one value per register TIMINGk, all in nCK. The
+controller tracks each constraint below for each bank, bank group and rank,
+and for the data bus, and issues no command that breaks one.
+
+.. list-table:: Timing set
+   :header-rows: 1
+   :widths: 7 11 82
+
+   * - k
+     - Name
+     - Constraint
+   * - 0
+     - CL
+     - Read command to read data on the DRAM bus
+   * - 1
+     - CWL
+     - Write command to write data on the DRAM bus
+   * - 2
+     - tRCD
+     - ACT to RD or WR of the same bank
+   * - 3
+     - tRP
+     - PRE or PREA to ACT or REF of the bank
+   * - 4
+     - tRAS
+     - ACT to PRE of the same bank
+   * - 5
+     - tRC
+     - ACT to ACT of the same bank
+   * - 6
+     - tRTP
+     - RD to PRE of the same bank
+   * - 7
+     - tWR
+     - End of write data to PRE of the same bank
+   * - 8
+     - tCCD_S
+     - CAS to CAS of the rank, other bank group
+   * - 9
+     - tCCD_L
+     - CAS to CAS of the rank, same bank group
+   * - 10
+     - tRRD_S
+     - ACT to ACT of the rank, other bank group
+   * - 11
+     - tRRD_L
+     - ACT to ACT of the rank, same bank group
+   * - 12
+     - tFAW
+     - Window holding at most four ACTs of the rank
+   * - 13
+     - tWTR_S
+     - End of write data to RD of the rank, other bank group
+   * - 14
+     - tWTR_L
+     - End of write data to RD of the rank, same bank group
+   * - 15
+     - tRTW
+     - RD to WR of the rank
+   * - 16
+     - tRTR
+     - Idle clocks on the data bus between bursts of two ranks
+   * - 17
+     - tRFC
+     - REF to any command other than DES of the rank
+   * - 18
+     - tREFI
+     - Average refresh interval
+   * - 19
+     - tXP
+     - Power-down exit to any command
+   * - 20
+     - tCKE
+     - Smallest time with cke at one level
+   * - 21
+     - tCKESR
+     - Smallest time in self-refresh
+   * - 22
+     - tRDPDEN
+     - RD to power-down entry
+   * - 23
+     - tWRPDEN
+     - WR to power-down entry
+   * - 24
+     - tXS
+     - Self-refresh exit to any command other than a read
+   * - 25
+     - tXSDLL
+     - Self-refresh exit to RD, including RMW and scrub reads
+   * - 26
+     - tMOD
+     - MRS to any other command
+   * - 27
+     - tMRD
+     - MRS to MRS
+   * - 28
+     - tZQCS
+     - ZQCS to any command of the rank
+
+Besides these, data bursts keep CAS order on the bus. A CAS is issued only if
+its burst starts no earlier than the end of the last burst, plus tRTR when the
+two bursts belong to different ranks.
+
+10.2 Relations
+--------------
+
+The scheduler and the latency bound rely on the relations below. A commit
+whose timing set breaks one is refused with TimingRel (code 4), and random
+timing sets are drawn inside them.
+
+.. list-table:: Timing relations
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Relation
+     - Reason
+   * - CWL <= CL <= CWL + tRTR
+     - A read of one rank can follow a write of another rank one cycle later,
+       so one CAS per cycle keeps the bus busy
+   * - tCCD_S = 4, tCCD_S <= tCCD_L
+     - A line fills the data bus for one cycle
+   * - tRRD_S <= tRRD_L <= 2 tRRD_S
+     - ACT term of the bound (section 12.3)
+   * - 4 tRRD_S <= tFAW <= tRCD + CWL + 16
+     - tFAW never holds a hard ACT (section 12.3)
+   * - tWTR_S <= tWTR_L
+     - Write-to-read spacing
+   * - tRFC <= tXS <= tXSDLL, tCKE <= tCKESR
+     - Order of the exit times
+
+11 Command scheduling
+=====================
+
+The back end follows the rank-switching, open-row arbitration of the
+reference document (A Rank-Switching, Open-Row DRAM Controller for
+Time-Predictable Systems, section on arbitration rules), carried over to DDR4
+bank groups and the 1:4 DFI. This section gives the rules as they can be seen
+at the DFI.
+
+11.1 Hard requests
+------------------
+
+A requestor is a hard port. Requestor p accepts one line at a time, which
+becomes its request in the cycle it is accepted, marked by a pulse on
+trace_hard_start_o[p]. The front end compares the line's row with the open
+row of its bank, which is private to the port, and queues the commands of the
+open-row policy:
+
+- row open: CAS,
+- bank precharged: ACT, CAS,
+- another row open: PRE, ACT, CAS.
+
+Rows stay open after a request. A partial write queues an RMW read of the
+line, then the write of the merged line to the same row. The write is offered
+only once the data path has stored the old line (section 11.8), and it is
+dropped when that read fails (section 7).
+
+The next line of a port is accepted no earlier than the cycle after the last
+data beat of the current request's last CAS is on the DRAM bus, that is in
+cycle E + 1 or later, with E from section 12.1. A request whose RMW write is
+withdrawn ends when the withdrawal is known and is not measured, and the next
+line may be accepted from the following cycle. A PREA closes all rows of its
+rank, and the next request to a closed bank issues an ACT first.
+
+11.2 Decisions
+--------------
+
+Each cycle the arbiter decides at most one CAS and one PRE, ACT or
+maintenance command, and places each on one of the four phases of the cycle,
+never both on one phase. It has three levels, given in the next sections. A
+requestor's head command is active once all constraints caused by earlier
+commands of the same requestor are met, including tRCD of its own ACT for a
+CAS, and the pipeline of section 11.8 allows it. Constraints caused by other
+requestors (tRRD, tFAW, tCCD, tWTR, tRTW) and the data bus do not affect
+activeness. For each active head the timing tracker knows the earliest DRAM
+clock at which it is legal and, for a CAS, the earliest start of its data.
+
+11.3 Level 3
+------------
+
+Each hard rank has two queues of its requestors:
+
+- PRE/ACT queue. A requestor enters when its PRE or ACT becomes active and
+  leaves when the command issues. Each cycle the first entry in queue order
+  whose command is legal in this cycle is the rank's PRE/ACT candidate. An
+  active PRE is always legal. An ACT can be held by tRRD and tFAW of other
+  requestors' ACTs, and later entries then pass it.
+- CAS queue. A requestor enters when its CAS becomes active and leaves when
+  the CAS issues. The head is the rank's CAS candidate (plain FCFS).
+
+Requestors that become active in the same cycle enter in port order. A soft
+rank instead offers the CAS and PRE/ACT candidates chosen by the soft
+scheduler (section 14.1).
+
+11.4 Level 2 CAS
+----------------
+
+Level 2 chooses one CAS among the ranks' candidates by round-robin with a
+turn, reordered when the rank in turn cannot keep the data bus busy. For a
+rank q with a CAS candidate in cycle c, times are counted in DRAM clocks of
+decision time, so cycle c covers clocks 4c to 4c + 3:
+
+- L(q) is CL for a read and CWL for a write,
+- own(q) is the earliest data start allowed by every constraint of rank q and
+  of the candidate's own requestor, without the data bus,
+- need(q) is the end of the last data burst, plus tRTR if that burst belongs
+  to another rank,
+- P is the end of the last data burst plus tRTR, the point at which a burst
+  of any rank can follow it,
+- q can follow when own(q) <= P and P - L(q) >= 4c, so a command in this or
+  a later cycle can start its data at P,
+- q can issue when max(own(q), need(q)) <= 4c + 3 + L(q), so its data can
+  start with a command in this cycle.
+
+The rank in turn T is the first rank with a candidate, starting from the turn
+pointer. Each cycle exactly one of these cases applies, the first that fits:
+
+1. T can follow. T's candidate issues if T can issue, and otherwise no CAS
+   issues in this cycle.
+2. Another rank can follow and can issue. The first such rank after T issues
+   and the turn stays with T.
+3. Another rank can follow in a later cycle. No CAS issues in this cycle.
+4. T issues if it can, and otherwise the first rank after T that can issue,
+   in which case the turn stays with T.
+
+When T itself issues, it keeps the turn for one more CAS if its queue holds a
+second CAS, unless it already kept the turn once or the CAS just issued is a
+write and the next one a read. Otherwise the turn pointer moves to the rank
+after T. A CAS issues on the phase at which its data starts at max(own, need,
+4c + L). Bursts are therefore on the bus in CAS order, and bursts of two
+ranks are at least tRTR clocks apart. Keeping the turn for a second CAS
+staggers the write-to-read waits of the ranks, which otherwise line up under
+plain round-robin and idle the bus.
+
+11.5 Level 2 PRE/ACT
+--------------------
+
+A rank's PRE/ACT candidate is eligible in a cycle when it has a legal phase
+that the cycle's CAS has not taken, and it is not to the bank of that CAS. A
+maintenance command of a rank (refresh, power, commit PREA, skip-init) takes
+the place of the rank's candidate. It is eligible only when no command of its
+rank was decided in the previous cycle and no CAS of its rank is decided in
+this cycle. Level 2 chooses the first eligible rank from its pointer, and the
+pointer moves to the rank after the one served.
+
+11.6 Level 1
+------------
+
+The CAS takes its phase first, and the PRE, ACT or maintenance command takes
+its first legal phase that the CAS has not taken. While a rank is held for
+maintenance none of its normal commands issue, and while the read latency is
+learned or a loss of read synchronisation is recovered no read CAS issues.
+
+11.7 Open-row policy per requestor
+----------------------------------
+
+A hard requestor keeps its rows open and precharges only on a row miss in
+its own bank. Because the banks are private and each requestor has at most
+one request in the back end, a requestor's row state depends only on its own
+requests and on PREA.
+
+11.8 Pipeline
+-------------
+
+The fixed delays below are part of the interface. The latency bound relies on
+the upper limits, and the write latency limit on WrLineDelay.
+
+.. list-table:: Fixed delays
+   :header-rows: 1
+   :widths: 26 10 64
+
+   * - Delay
+     - Cycles
+     - From and to
+   * - CmdDelay
+     - 3
+     - Decision to the command on the DFI
+   * - Event gap
+     - 2
+     - Acceptance of a request, or the old line of its RMW read stored, to the
+       first cycle its next command can be decided, at the latest
+   * - Command gap
+     - 3
+     - Decision of a command to the first cycle the requestor's next command
+       can be decided, at the latest
+   * - WrLineDelay
+     - 4
+     - Write CAS decision to the encoded line at the DFI block
+   * - Read line delay
+     - 2 or 3
+     - Cycle of the last data phase of a read on dfi_i to the line at the data
+       path, 3 for the read that learns the latency (section 9.4)
+   * - RmwStoreDelay
+     - 2
+     - Line of an RMW read at the data path to its old line stored
+
+12 Latency bound
+================
+
+12.1 Definition
+---------------
+
+A hard request starts in the cycle S in which trace_hard_start_o pulses for
+its port. It ends in the cycle E in which its last data beat is on the DRAM
+bus, counted at the DFI command interface. With D the DFI cycle that carries
+the request's last CAS, p its phase and L = CL for a read or CWL for a write:
+
+::
+
+   E       = D + floor((p + L + 3) / 4)
+   latency = E - S
+
+The last CAS of a partial write is its RMW write. The hard front end computes
+the same value for the MAX_LAT registers.
+
+The request type is open or close by the state of the target bank when the
+request starts, after all commands decided before cycle S. At the DFI this
+is the bank state after the commands of cycles up to S + CmdDelay - 1. The
+request is a read, a write, or a partial write. A partial write is bounded as
+an RMW read of its open or close type followed by a write.
+
+12.2 Assumptions
+----------------
+
+The bound of a request of rank r depends on these inputs:
+
+- R, the number of ranks with at least one enabled port (all four once
+  refresh is built),
+- M, the number of enabled hard ports of rank r (at most four, because a
+  hard port needs a bank in each bank group),
+- the timing set, inside the relations of section 10.2,
+- trddata_en and tphy_rdlat,
+- the delays of section 11.8, with K = CmdDelay = 3, V = event gap = 2 and
+  G = command gap = 3.
+
+The bound is the reference document's per-type analysis (its sections on
+arbitration rules and worst-case analysis) carried over to the rules of
+section 11. It adds the DDR4 bank-group constraints, 1:4 phase placement, the
+fixed pipeline, the read latency learning and the level 2 CAS rule as built,
+in which a rank that cannot follow keeps its turn. It holds for any traffic
+of the other ports and ranks, and does not hold while a loss of read
+synchronisation is recovered.
+
+12.3 Terms
+----------
+
+All terms are in nCK of decision time unless marked. They are listed in the
+table below, and the reasoning behind them follows.
+
+.. list-table:: Bound terms
+   :header-rows: 1
+   :widths: 13 49 38
+
+   * - Term
+     - Value
+     - Meaning
+   * - d
+     - CL - CWL
+     - Read and write latency difference
+   * - G_rd
+     - max(tCCD_L, 4 + tWTR_L + CL)
+     - Longest wait of a read for its rank's earlier bursts
+   * - G_wr
+     - max(tCCD_L, tRTW - d)
+     - Longest wait of a write for its rank's earlier bursts
+   * - G_2
+     - max(tCCD_L, tRTW - d, tWTR_L - tWTR_S)
+     - Longest wait of a kept second CAS after the first
+   * - Q_rd
+     - G_rd + tRTR - 1
+     - Turn of a rank ending with a read
+   * - Q_wr
+     - G_wr + d + tRTR - 1
+     - Turn of a rank ending with a write
+   * - T_turn
+     - max(Q_rd, Q_wr) + G_2 + d + tRTR + 7
+     - Longest turn of another rank, with a kept second CAS
+   * - T_own
+     - max(Q_rd, Q_wr) + 4
+     - Turn of the request's rank serving another requestor
+   * - C_x
+     - M (R - 1) T_turn + (M - 1) T_own + Q_x
+     - CAS wait, x = rd or wr
+   * - W_pa
+     - 4 R + 1
+     - Level 2 PRE/ACT wait of one command of the rank
+   * - W_pre
+     - M W_pa
+     - Wait of an active PRE
+   * - W_act
+     - M (tRRD_L + tRRD_S - 1 + W_pa)
+     - Wait of an active ACT
+   * - P_own
+     - max(tWR, tRTP - CL - 4, tRAS - tRCD - CWL - 4)
+     - Bank recovery after the previous request
+   * - P_act
+     - max(tRP, tRC - tRAS)
+     - PRE to ACT of the bank
+   * - T_rmw
+     - K + floor((6 + trddata_en + tphy_rdlat) / 4) + 3 + RmwStoreDelay + V
+     - RMW read decision to RMW write offered, cycles
+   * - T_learn
+     - K + floor((6 + trddata_en + tphy_rdlat) / 4) + 2
+     - Longest time reads are held while the latency is learned, cycles
+
+The CAS wait counts the data bus from a rank's turn. A rank's candidate is
+held by its own earlier bursts for at most G_rd or G_wr after its last burst.
+While the rank in turn cannot follow, another rank is served only with a
+burst that starts no later than the follow point, or that can start in the
+same cycle while the rank in turn is held by its own constraints. Either
+burst ends at most 3 clocks after the held rank's own earliest data start, or
+d + 3 clocks for a held write. A turn therefore ends at most Q_rd or Q_wr
+after the bus end at its start, and a kept second CAS adds
+G_2 + d + tRTR + 7 more. Up to R - 1 other turns come before each service of
+the request's rank, and FCFS puts at most M - 1 requests of the same rank
+ahead of it, so the request is served by the M-th service of its rank. The
+chain starts from the bus end when the CAS is offered, which is at most
+CL + 3 clocks after the start of that cycle.
+
+The PRE/ACT waits count level 2 services. A candidate that is legal from
+phase 3 of a cycle can lose that cycle to the CAS, and from the next cycle it
+is eligible in every cycle, so it is served within R cycles, on phase 0 or 1,
+which gives W_pa. An active PRE is always legal, so it waits only for the at
+most M - 1 entries ahead of it. An active ACT is held at most M times by tRRD
+windows, each at most tRRD_L + tRRD_S - 1 long because tRRD_L <= 2 tRRD_S
+allows one passing ACT per window, and waits at most M times for level 2.
+Two ACTs of one requestor are at least tRCD + CWL + 16 apart (the CAS, its
+data and CmdDelay come between them), so the relation on tFAW allows one ACT
+per requestor in any tFAW window. With at most four requestors, no fourth ACT
+can then block the ACT of the request.
+
+P_own covers the previous request of the same requestor, which ended at least
+K cycles of decision time before S: its write recovery, its read to
+precharge time and the tRAS of its ACT. T_learn covers one read latency
+learning (section 9.4), which holds every read, and through FCFS the writes
+queued behind a read, once after each reset.
+
+12.4 Bound per type
+-------------------
+
+The CAS of a request is offered at most A clocks after the start of cycle S,
+and its data starts at most X clocks after the start of cycle S:
+
+::
+
+   open:    A = 4 V
+   close:   A = max(4 V, P_own - 4 K) + W_pre + max(P_act, 4 G)
+                + W_act + max(tRCD, 4 G)
+
+   X_rd    = A + CL + 3 + C_rd
+   X_wr    = A + CL + 3 + C_wr
+   bound   = floor((X_x + 3) / 4) + K + T_learn          cycles
+
+A partial write adds its write to the bound of its RMW read:
+
+::
+
+   t_rd    = floor((X_rd - CL) / 4)                      cycles
+   X_pw    = 4 (t_rd + T_rmw) + CL + 3 + C_wr
+   bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
+
+Here X_rd uses the A of the open or close type, and t_rd bounds the decision
+cycle of the RMW read. The bound in nanoseconds is the bound in cycles times
+2.5.
+
+12.5 Maintenance terms
+----------------------
+
+The terms below are added to the bound of section 12.4 once the units that
+cause them are built (section 14). They are zero in this release. Each is in
+cycles, with T_close = max(tRAS, tRTP, CWL + 4 + tWR) + 3 the time until a
+rank can be precharged after its last command, and T_a2d,x the complete ACT
+to data worst case with all ACT, CAS and level 2 interference:
+
+::
+
+   T_a2d,x = ceil((4 G + W_act + tFAW + max(tRCD, 4 G)
+                   + CL + 3 + C_x + 3) / 4)
+
+.. list-table:: Maintenance terms
+   :header-rows: 1
+   :widths: 18 52 30
+
+   * - Term
+     - Value in cycles
+     - Added when
+   * - Refresh
+     - T_slot + T_a2d,rd, with T_slot = ceil((T_close + 2 W_pa + tRP + tRFC
+       + Z + N x T_line) / 4), Z = tZQCS + W_pa when ZQCS may fall in the
+       slot, N = SCRUB_COUNT
+     - REF_EN is set
+   * - Update
+     - ceil((T_close + 8 R + tRP + 4 UPD_SLOT + T_xs) / 4) + T_a2d,rd, with
+       T_xs = tXSDLL for a read or partial write and tXS for a write
+     - Always, once built
+   * - Power-down exit
+     - ceil((tCKE + tXP) / 4) + 8, plus LP_WAKEUP_CYCLES when LP_EN is
+       set
+     - PD_EN is set for the rank
+
+A scrub line in the refresh slot takes at most
+
+::
+
+   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
+            + 2 (R - 1) T_turn + Q_rd + Q_wr
+
+that is an ACT, a read, a rewrite and a PRE with the CAS waits of a single
+requestor. The refresh term holds one slot and then the re-activation that the
+slot forces, added to the full wait before the slot, because the request can
+lose its open row just before its CAS. A hard rank is refreshed once per
+tREFI and each bound is far below tREFI, so at most one slot falls in a
+request. The update term holds the precharge of all ranks before the PHY
+master is acknowledged, the slot, the self-refresh exit when the PHY master
+asks for self-refresh, and the re-activation. The power-down term holds tCKE
+after an entry, the level 2 wait of the exit command and tXP.
+
+12.6 Values for DDR4-3200 and map h3s1
+--------------------------------------
+
+With the timing set tim/ddr4_3200.svh, the map map/h3s1.svh (R = 4, M = 2 on
+each hard rank) and trddata_en = 20, tphy_rdlat = 16, the terms take the
+values below, in nCK unless marked.
+
+.. list-table:: Term values
+   :header-rows: 1
+   :widths: 13 12 13 12 13 12 13 12
+
+   * - Term
+     - Value
+     - Term
+     - Value
+     - Term
+     - Value
+     - Term
+     - Value
+   * - d
+     - 2
+     - Q_wr
+     - 11
+     - W_pa
+     - 17
+     - P_act
+     - 22
+   * - G_rd
+     - 38
+     - T_turn
+     - 58
+     - W_pre
+     - 34
+     - T_rmw
+     - 20 cycles
+   * - G_wr, G_2
+     - 8, 8
+     - T_own
+     - 43
+     - W_act
+     - 56
+     - T_learn
+     - 15 cycles
+   * - Q_rd
+     - 39
+     - C_rd, C_wr
+     - 430, 402
+     - P_own
+     - 24
+     - A open, close
+     - 8, 146
+
+The bounds of ports 0 to 5 follow from them and are given below. Ports 6 and
+7 are soft and have no bound.
+
+.. list-table:: Latency bound of each hard port of map h3s1
+   :header-rows: 1
+   :widths: 28 12 12 12 12 12 12
+
+   * - Request type
+     - Open read
+     - Close read
+     - Open write
+     - Close write
+     - Open partial write
+     - Close partial write
+   * - Bound in cycles
+     - 134
+     - 169
+     - 127
+     - 162
+     - 255
+     - 289
+   * - Bound in ns
+     - 335.0
+     - 422.5
+     - 317.5
+     - 405.0
+     - 637.5
+     - 722.5
+
+The largest term is the CAS wait. A rank whose candidate cannot follow keeps
+its turn for up to 4 + tWTR_L + CL after its last write, and each of the
+other three ranks can do so once per service of the request's rank.
+
+13 Performance targets
+======================
+
+The targets below are measured by the top-level tests. Utilization is the
+number of data bursts times 4 nCK over the nCK of the measurement window.
+
+.. list-table:: Performance targets
+   :header-rows: 1
+   :widths: 30 30 40
+
+   * - Target
+     - Figure
+     - Measurement
+   * - 1 Hard latency
+     - No hard request over its bound
+     - Each hard request of each test is checked against its type's bound
+       (section 12), with both soft ports saturating rank 3 and refresh,
+       scrubbing and power-down active once they are built.
+   * - 2 Backlogged ranks
+     - Utilization at least 0.95 x 4 / (4 + tRTR), 0.633 with tRTR = 2
+     - Four hard ranks of two ports, every port issuing open requests that
+       alternate read and write with a new line always waiting. Measured over
+       at least 2000 cycles after the first 200, with all ports starting on
+       a write and with random start times.
+   * - 3 Idle soft ports
+     - CKE-low residency of the soft rank at least 85 percent, wide data
+       registers loaded in at most 10 percent of idle cycles
+     - Soft ports idle 90 percent of the time. Residency is the share of nCK
+       with cke low on the soft rank. A register load counts when a wide
+       data register of a port or of the ECC pipeline takes new data in a
+       cycle without a transfer. Needs power management (section 14.3).
+   * - 4 Soft streams
+     - At least 70 percent of rank-3 peak
+     - Both soft ports streaming sequential bursts with 30 percent writes.
+       Peak is one line per cycle. Needs the soft scheduler (section 14.1).
+
+14 Units not in this release
+============================
+
+The units below are not present in this release. Their interfaces are in
+place and tied idle, and their externally visible behaviour is fixed here.
+
+14.1 Soft scheduler
+-------------------
+
+Each soft rank gets a pool of 32 line requests filled at one line per cycle,
+round-robin among the soft ports. The scheduler prefers row hits, but no
+request is passed by more than AGE_CAP younger hits. Writes are held and
+drained between the WR_HIGH and WR_LOW watermarks, and AxQOS orders requests,
+with one level gained every QOS_AGE cycles of waiting. Accesses to one line
+keep their arrival order, and a partial write holds its line from its RMW
+read to its write. The scheduler offers level 2 only active candidates. When
+a soft rank keeps its turn (section 11.4), its next CAS is the candidate it
+offered second, which is not a read behind a write.
+Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
+one. In BUILD=min each soft rank is served in FCFS order.
+
+14.2 Refresh, ZQ calibration and updates
+----------------------------------------
+
+Each rank is refreshed with REF once per tREFI, the four ranks offset by
+tREFI / 4 so that no two refresh together. A hard rank's refresh is a slot of
+fixed length (section 12.5). At its start the rank's normal commands are
+held, PREA issues once tRAS, tRTP and tWR allow it, the scrub accesses run,
+REF issues, and the rank is released at the end of the slot. A soft rank may
+postpone up to eight refreshes while busy and pull them in when idle. ZQCS
+runs in a refresh slot every ZQ_INTERVAL slots.
+
+Controller updates, PHY updates and PHY master requests are granted only in
+an update slot that opens exactly once per tREFI, whatever the rank roles,
+refresh postponement and self-refresh state. All ranks are held during the
+slot, which lasts at most UPD_SLOT cycles. Before acknowledging
+dfi_phymstr_req the controller precharges all ranks, or puts the ranks into
+self-refresh when dfi_phymstr_state_sel asks for it, and marks all rows
+closed. After a self-refresh exit no read of that rank, whether normal, RMW
+or scrub, issues before tXSDLL, and no other command before tXS.
+
+14.3 Power management
+---------------------
+
+A rank enters precharge or active power-down after PD_IDLE idle cycles, no
+earlier than tRDPDEN after a read or tWRPDEN after a write, and leaves it when
+a request or refresh needs it, after at least tCKE in power-down. Commands
+follow the exit after tXP. A hard rank uses power-down only when PD_EN is set,
+which the commit allows only when BOUND plus the power-down exit term fits in
+BUDGET. Soft ranks enter self-refresh on SR_REQ or after SR_IDLE idle cycles
+when SR_EN is set, stay in it for at least tCKESR and exit on demand. When
+every rank is in power-down or self-refresh and LP_EN is set, the DFI
+low-power handshake runs with LP_WAKEUP. Wide data registers load only when
+their data is valid.
+
+14.4 Patrol scrubber
+--------------------
+
+In each refresh slot of a rank, before the REF, the scrubber reads
+SCRUB_COUNT lines in address order and rewrites a line in which it corrected
+an error. Its CAS commands use the rank's level 2 turn and its reads follow
+the rules of any read. A commit whose count does not fit the slot is refused
+with ScrubFit (code 5), and scrubbing stops at the end of the slot. The
+scrubber is absent in BUILD=min.
+
+14.5 Init player
+----------------
+
+The init player plays the 64-entry table of section 8.9: reset, CKE, MRS,
+ZQCL, PREA, REF and wait entries, each with a rank mask, so no mode register
+value is fixed in the controller. It runs the DFI init handshake
+(dfi_init_start, dfi_init_complete) first and hands over to PHY training
+through the PHY master handshake last, before any traffic. CTRL.INIT_START
+starts it. Until it is built the DRAM is started with CTRL.SKIP_INIT (section
+8.5).
