@@ -1,0 +1,8 @@
++incdir+../../../rtl/include
++incdir+../../..
+../../../rtl/pkg/vd_pkg.sv
+../../../rtl/pkg/vd_axi_pkg.sv
+../../../rtl/pkg/vd_dfi_pkg.sv
+../../../rtl/pkg/vd_reg_pkg.sv
+-F ../../../rtl/units/vd_dfi.f
+tb_dfi.sv

@@ -1,0 +1,2 @@
+../vd_hcmd_req.sv
+../vd_hcmd.sv

@@ -1,0 +1,198 @@
+// =============================================================================
+// vd_hcmd.sv : hard-rank front end
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_hcmd
+  import vd_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    // Only the CAS latencies and the port roles are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vd_reg_pkg::cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Decoded lines from the maps
+    input  dram_req_t [NumPorts-1:0] req_i,
+    input  logic      [NumPorts-1:0] req_valid_i,
+    output logic      [NumPorts-1:0] req_ready_o,
+
+    // Heads to the arbiter and its decisions
+    output cand_t     [NumPorts-1:0] head_o,
+    input  issue_t                   cas_issue_i,
+    input  issue_t                   pa_issue_i,
+    input  rmw_done_t                rmw_done_i,
+
+    // Latency events, trace and quiesce
+    output lat_event_t                lat_o,
+    output logic       [NumPorts-1:0] start_o,
+    output logic       [NumPorts-1:0] busy_o
+);
+
+  // ===========================================================================
+  // Row table
+  // ===========================================================================
+  // The table follows every decided ACT, PRE and PREA of every rank one cycle
+  // late, off the arbiter's output. Readers apply the registered command
+  // themselves, so the effective view below holds every decision up to the
+  // previous cycle.
+  typedef struct packed {
+    logic  valid;
+    cmd_e  cmd;
+    rank_t rank;
+    bank_t bank;
+    row_t  row;
+  } pa_cmd_t;
+
+  pa_cmd_t                              pa_q;
+  logic    [NumRanks-1:0][NumBanks-1:0] open_q;
+  row_t    [NumRanks-1:0][NumBanks-1:0] row_q;
+  logic    [NumRanks-1:0][NumBanks-1:0] open_eff;
+  row_t    [NumRanks-1:0][NumBanks-1:0] row_eff;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pa_q <= '0;
+    end else begin
+      pa_q.valid <= pa_issue_i.valid;
+      pa_q.cmd   <= pa_issue_i.cmd;
+      pa_q.rank  <= pa_issue_i.rank;
+      pa_q.bank  <= {pa_issue_i.bg, pa_issue_i.ba};
+      pa_q.row   <= pa_issue_i.row;
+    end
+  end
+
+  for (genvar r = 0; r < NumRanks; r++) begin : g_rank
+    for (genvar b = 0; b < NumBanks; b++) begin : g_bank
+      logic rank_hit;
+      logic act_hit;
+      logic close_hit;
+
+      assign rank_hit = pa_q.valid && (pa_q.rank == rank_t'(r));
+      assign act_hit = rank_hit && (pa_q.cmd == CmdAct) && (pa_q.bank == bank_t'(b));
+      assign close_hit = rank_hit && ((pa_q.cmd == CmdPrea) ||
+                                      ((pa_q.cmd == CmdPre) && (pa_q.bank == bank_t'(b))));
+
+      assign open_eff[r][b] = act_hit || (open_q[r][b] && !close_hit);
+      assign row_eff[r][b] = act_hit ? pa_q.row : row_q[r][b];
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          open_q[r][b] <= 1'b0;
+          row_q[r][b]  <= '0;
+        end else begin
+          open_q[r][b] <= open_eff[r][b];
+          if (act_hit) begin
+            row_q[r][b] <= pa_q.row;
+          end
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Requestors
+  // ===========================================================================
+  logic      [NumPorts-1:0]       done;
+  req_type_e [NumPorts-1:0]       kind;
+  logic      [NumPorts-1:0][15:0] cycles;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_req
+    logic lookup_open;
+    row_t lookup_row;
+
+    assign lookup_open = open_eff[req_i[p].rank][{req_i[p].bg, req_i[p].ba}];
+    assign lookup_row  = row_eff[req_i[p].rank][{req_i[p].bg, req_i[p].ba}];
+
+    vd_hcmd_req #(
+        .PortId(p)
+    ) u_req (
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .cl_i         (cfg_i.timing.cl),
+        .cwl_i        (cfg_i.timing.cwl),
+        .req_i        (req_i[p]),
+        .req_valid_i  (req_valid_i[p]),
+        .req_ready_o  (req_ready_o[p]),
+        .lookup_open_i(lookup_open),
+        .lookup_row_i (lookup_row),
+        .head_o       (head_o[p]),
+        .cas_issue_i  (cas_issue_i),
+        .pa_issue_i   (pa_issue_i),
+        .rmw_done_i   (rmw_done_i),
+        .done_o       (done[p]),
+        .kind_o       (kind[p]),
+        .cycles_o     (cycles[p]),
+        .start_o      (start_o[p]),
+        .busy_o       (busy_o[p])
+    );
+  end
+
+  // ===========================================================================
+  // Latency events
+  // ===========================================================================
+  // Data bursts never overlap on the bus, so at most one requestor ends in a
+  // cycle. The lowest port wins if that is ever broken.
+  lat_event_t lat_d;
+
+  always_comb begin
+    lat_d = '0;
+    for (int p = NumPorts - 1; p >= 0; p--) begin
+      if (done[p]) begin
+        lat_d.valid  = 1'b1;
+        lat_d.port   = port_t'(p);
+        lat_d.kind   = kind[p];
+        lat_d.cycles = cycles[p];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lat_o <= '0;
+    end else begin
+      lat_o <= lat_d;
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT_ONEHOT0(a_one_end_per_cycle, done, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_lat_valid_known, lat_o.valid, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
+  `VD_ASSERT(a_pop_known, !$isunknown({cas_issue_i.valid, pa_issue_i.valid}), clk_i, rst_ni)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_check
+    logic  head_valid;
+    cmd_e  head_cmd;
+    rank_t head_rank;
+    bank_t head_bank;
+    row_t  head_row;
+    logic  head_cas;
+
+    assign head_valid = head_o[p].valid;
+    assign head_cmd   = head_o[p].cmd;
+    assign head_rank  = head_o[p].rank;
+    assign head_bank  = {head_o[p].bg, head_o[p].ba};
+    assign head_row   = head_o[p].row;
+    assign head_cas   = head_valid && (head_cmd == CmdRd || head_cmd == CmdWr);
+
+    `VD_ASSERT(a_req_hard, !req_valid_i[p] || cfg_i.port[p].hard, clk_i, rst_ni)
+    `VD_ASSERT(a_req_rank, !req_valid_i[p] || req_i[p].rank == cfg_i.port[p].rank, clk_i, rst_ni)
+    `VD_ASSERT(
+        a_head_cas_open,
+        !head_cas || (open_eff[head_rank][head_bank] && row_eff[head_rank][head_bank] == head_row),
+        clk_i, rst_ni)
+    `VD_ASSERT(a_head_act_closed,
+               !(head_valid && head_cmd == CmdAct) || !open_eff[head_rank][head_bank], clk_i,
+               rst_ni)
+    `VD_ASSERT(a_head_pre_miss,
+               !(head_valid && head_cmd == CmdPre) ||
+               (open_eff[head_rank][head_bank] && row_eff[head_rank][head_bank] != head_row),
+               clk_i, rst_ni)
+  end
+
+endmodule
