@@ -1,0 +1,876 @@
+// =============================================================================
+// tb_dp.sv : data path unit testbench
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_dp;
+
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+
+  localparam int unsigned WatchdogCycles = 200000;
+  localparam int unsigned NumLocations = 48;
+  localparam int unsigned DoneDelay = 2;  // line at the DFI to its completion
+
+  // ===========================================================================
+  // Clock, reset and DUT
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  cfg_t                      cfg;
+  issue_t                    cas_issue;
+  wbuf_rd_t                  wbuf_rd;
+  wbuf_data_t [NumPorts-1:0] wbuf_data;
+  dfi_line_t                 wr_line;
+  dfi_line_t                 rd_line;
+  logic                      rd_sync_loss;
+  rd_fill_t                  rd_fill;
+  wr_cpl_t    [         1:0] wr_cpl;
+  rmw_done_t                 rmw_done;
+  ecc_log_t                  ecc_log;
+  logic                      idle;
+
+  vd_dp u_dp (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .cfg_i         (cfg),
+      .cas_issue_i   (cas_issue),
+      .wbuf_rd_o     (wbuf_rd),
+      .wbuf_data_i   (wbuf_data),
+      .wr_line_o     (wr_line),
+      .rd_line_i     (rd_line),
+      .rd_sync_loss_i(rd_sync_loss),
+      .rd_fill_o     (rd_fill),
+      .wr_cpl_o      (wr_cpl),
+      .rmw_done_o    (rmw_done),
+      .ecc_log_o     (ecc_log),
+      .idle_o        (idle)
+  );
+
+  // ===========================================================================
+  // Reference SECDED code
+  // ===========================================================================
+  // Built from the code's definition: data columns are every weight-3 byte in
+  // ascending order, then 8'h1F rotated left by 0 to 7; check bit i is 1 << i.
+  logic [7:0] ref_col[DataWidth];
+
+  function automatic void build_code();
+    int n;
+    n = 0;
+    for (int v = 0; v < 256; v++) begin
+      if ($countones(v) == 3) begin
+        ref_col[n] = 8'(v);
+        n++;
+      end
+    end
+    for (int k = 0; k < 8; k++) begin
+      ref_col[n] = 8'((8'h1F << k) | (8'h1F >> (8 - k)));
+      n++;
+    end
+  endfunction
+
+  function automatic logic [7:0] ref_check(logic [DataWidth-1:0] data);
+    logic [7:0] check;
+    check = '0;
+    for (int j = 0; j < DataWidth; j++) begin
+      if (data[j]) begin
+        check ^= ref_col[j];
+      end
+    end
+    return check;
+  endfunction
+
+  // Column of any of the 72 bit positions of a beat
+  function automatic logic [7:0] ref_position(int pos);
+    return (pos < DataWidth) ? ref_col[pos] : 8'(1 << (pos - DataWidth));
+  endfunction
+
+  function automatic logic [LineEccWidth-1:0] ref_encode(logic [LineWidth-1:0] data, bit ecc);
+    logic [LineEccWidth-1:0] line;
+    for (int b = 0; b < BurstBeats; b++) begin
+      line[BeatWidth*b+:BeatWidth] = {
+        ecc ? ref_check(data[DataWidth*b+:DataWidth]) : 8'h00, data[DataWidth*b+:DataWidth]
+      };
+    end
+    return line;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] line_data(logic [LineEccWidth-1:0] line);
+    logic [LineWidth-1:0] data;
+    for (int b = 0; b < BurstBeats; b++) begin
+      data[DataWidth*b+:DataWidth] = line[BeatWidth*b+:DataWidth];
+    end
+    return data;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] random_data();
+    logic [LineWidth-1:0] data;
+    for (int i = 0; i < LineWidth / 32; i++) begin
+      data[32*i+:32] = $urandom;
+    end
+    return data;
+  endfunction
+
+  // ===========================================================================
+  // Bench state
+  // ===========================================================================
+  typedef enum int {
+    RmwIdle,
+    RmwReading,
+    RmwStored
+  } rmw_state_e;
+
+  typedef struct {
+    int       cycle;
+    bit       write;
+    cas_tag_t tag;
+    int       loc;
+  } cas_t;
+
+  typedef struct {
+    cas_t cas;
+    int   ret;
+  } read_t;
+
+  typedef struct {
+    cas_t                 cas;
+    logic [LineWidth-1:0] data;
+    bit                   bad;
+    bit                   log;
+    bit                   log_ue;
+    int                   log_beat;
+    logic [7:0]           log_syndrome;
+  } result_t;
+
+  typedef struct {
+    port_t      port;
+    wbuf_data_t line;
+    int         cycle;
+  } fetch_t;
+
+  // Locations
+  rank_t                          loc_rank            [NumLocations];
+  bg_t                            loc_bg              [NumLocations];
+  ba_t                            loc_ba              [NumLocations];
+  row_t                           loc_row             [NumLocations];
+  lcol_t                          loc_col             [NumLocations];
+  logic        [LineEccWidth-1:0] mem                 [int];
+
+  // Ports
+  wbuf_data_t                     wbuf                [    NumPorts] [BufLines];
+  bit                             wr_slot_busy        [    NumPorts] [BufLines];
+  bit                             rd_slot_busy        [    NumPorts] [BufLines];
+  fetch_t                         fetches             [           $];
+
+  // RMW entries
+  rmw_state_e                     rmw_state           [      NumRmw];
+  int                             rmw_ready           [      NumRmw];
+  int                             rmw_loc             [      NumRmw];
+  port_t                          rmw_port            [      NumRmw];
+  slot_t                          rmw_slot            [      NumRmw];
+  bit                             rmw_scrub           [      NumRmw];
+  logic        [   LineWidth-1:0] rmw_line            [      NumRmw];
+
+  // Expectations, keyed by the cycle they are due in
+  cas_t                           issued              [int];
+  logic        [LineEccWidth-1:0] wr_expect           [int];
+  result_t                        delivered           [int];
+
+  // Reads at the DFI, and reads lost to a sync loss
+  read_t                          pending             [           $];
+  cas_t                           lost                [           $];
+  int                             last_ret;
+  int                             block_until;
+
+  // Knobs
+  int unsigned                    cas_pct;
+  int unsigned                    read_pct;
+  int unsigned                    rmw_pct;
+  int unsigned                    scrub_pct;
+  int unsigned                    err_pct;
+  int unsigned                    lat_min;
+  int unsigned                    lat_max;
+  int unsigned                    loss_pct;
+  int unsigned                    block_min;
+  int unsigned                    block_max;
+  bit                             traffic;
+
+  // Counters
+  int                             cycle;
+  int unsigned                    errors;
+  int unsigned                    n_write;
+  int unsigned                    n_read;
+  int unsigned                    n_merge;
+  int unsigned                    n_corrected;
+  int unsigned                    n_failed;
+  int unsigned                    n_rmw_failed;
+  int unsigned                    n_loss;
+  int unsigned                    n_lost;
+  int unsigned                    n_lost_rmw;
+  int unsigned                    n_scrub;
+  int unsigned                    n_line_during_drain;
+  int unsigned                    n_loss_during_drain;
+  int unsigned                    n_loss_over_gap;
+  bit                             line_since_loss;
+  int unsigned                    n_line_at_loss;
+  int unsigned                    max_in_flight;
+
+  task automatic fail(string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+  endtask
+
+  function automatic bit ecc_on();
+    return EccEnable && cfg.ecc.ecc_en;
+  endfunction
+
+  function automatic int loc_key(int loc);
+    return int'({loc_rank[loc], loc_bg[loc], loc_ba[loc], loc_row[loc], loc_col[loc]});
+  endfunction
+
+  function automatic int in_flight();
+    return pending.size() + lost.size();
+  endfunction
+
+  // ===========================================================================
+  // Read return with error injection
+  // ===========================================================================
+  function automatic result_t make_return(cas_t cas, output logic [LineEccWidth-1:0] driven);
+    logic    [LineEccWidth-1:0] stored;
+    logic    [             7:0] syndrome;
+    int                         flips;
+    int                         first;
+    int                         second;
+    int                         pick;
+    bit                         any_ce;
+    result_t                    r;
+
+    if (!mem.exists(loc_key(cas.loc))) begin
+      mem[loc_key(cas.loc)] = ref_encode(random_data(), ecc_on());
+    end
+    stored     = mem[loc_key(cas.loc)];
+    driven     = stored;
+
+    r.cas      = cas;
+    r.data     = line_data(stored);
+    r.bad      = 1'b0;
+    r.log      = 1'b0;
+    r.log_ue   = 1'b0;
+    r.log_beat = 0;
+    any_ce     = 1'b0;
+
+    for (int b = 0; b < BurstBeats; b++) begin
+      pick  = $urandom_range(99);
+      flips = (pick >= err_pct) ? 0 : (pick < err_pct / 4) ? 2 : 1;
+      if (flips == 0) begin
+        continue;
+      end
+      first  = $urandom_range(BeatWidth - 1);
+      second = (first + 1 + $urandom_range(BeatWidth - 2)) % BeatWidth;
+      driven[BeatWidth*b+first] ^= 1'b1;
+      syndrome = ref_position(first);
+      if (flips == 2) begin
+        driven[BeatWidth*b+second] ^= 1'b1;
+        syndrome ^= ref_position(second);
+      end
+
+      if (!ecc_on()) begin
+        // Unchecked: the beat arrives as driven
+        r.data[DataWidth*b+:DataWidth] = driven[BeatWidth*b+:DataWidth];
+      end else if (flips == 2) begin
+        // Left as received, and the lowest failed beat is logged
+        r.data[DataWidth*b+:DataWidth] = driven[BeatWidth*b+:DataWidth];
+        if (!r.bad) begin
+          r.log_beat     = b;
+          r.log_syndrome = syndrome;
+        end
+        r.bad = 1'b1;
+      end else if (!any_ce && !r.bad) begin
+        r.log_beat     = b;
+        r.log_syndrome = syndrome;
+        any_ce         = 1'b1;
+      end else begin
+        any_ce = 1'b1;
+      end
+    end
+
+    r.log    = r.bad || any_ce;
+    r.log_ue = r.bad;
+    return r;
+  endfunction
+
+  // ===========================================================================
+  // Checks on the outputs of one cycle
+  // ===========================================================================
+  task automatic check_cycle(int c);
+    bit      fill_exp;
+    bit      done_exp;
+    bit      withdraw_exp;
+    result_t r;
+    cas_t    cas;
+
+    // Fetch and completion of a write, one cycle after its CAS
+    if (issued.exists(c - 1) && issued[c-1].write && !issued[c-1].tag.scrub) begin
+      cas = issued[c-1];
+      if (wbuf_rd !== wbuf_rd_t'{valid: 1'b1, port: cas.tag.port, slot: cas.tag.slot}) begin
+        fail($sformatf("fetch %p, expected port %0d slot %0d", wbuf_rd, cas.tag.port, cas.tag.slot
+             ));
+      end
+      if (wr_cpl[0] !== wr_cpl_t
+'{valid: 1'b1, port: cas.tag.port, slot: cas.tag.slot, resp: RespOkay}
+          ) begin
+        fail(
+            $sformatf(
+            "write completion %p, expected port %0d slot %0d", wr_cpl[0], cas.tag.port, cas.tag.slot
+            ));
+      end
+      fetches.push_back('{port: cas.tag.port, line: wbuf[cas.tag.port][cas.tag.slot],
+                        cycle: c + WbufRdDelay});
+      wr_slot_busy[cas.tag.port][cas.tag.slot] = 1'b0;
+    end else begin
+      if (wbuf_rd.valid !== 1'b0) begin
+        fail("fetch without a write");
+      end
+      if (wr_cpl[0].valid !== 1'b0) begin
+        fail("write completion without a write");
+      end
+    end
+    issued.delete(c - 1);
+
+    // Encoded line at the DFI
+    if (wr_expect.exists(c)) begin
+      if (wr_line.valid !== 1'b1) begin
+        fail("write line missing");
+      end else if (wr_line.data !== wr_expect[c]) begin
+        for (int b = 0; b < BurstBeats; b++) begin
+          if (wr_line.data[BeatWidth*b+:BeatWidth] !== wr_expect[c][BeatWidth*b+:BeatWidth]) begin
+            fail($sformatf(
+                 "write line beat %0d: %h, expected %h",
+                 b,
+                 wr_line.data[BeatWidth*b+:BeatWidth],
+                 wr_expect[c][BeatWidth*b+:BeatWidth]
+                 ));
+          end
+        end
+      end
+      wr_expect.delete(c);
+    end else if (wr_line.valid !== 1'b0) begin
+      fail("write line without a write");
+    end
+
+    // Completion of a line returned two cycles ago, else of a lost read
+    fill_exp     = 1'b0;
+    done_exp     = 1'b0;
+    withdraw_exp = 1'b0;
+    if (delivered.exists(c - DoneDelay)) begin
+      r = delivered[c-DoneDelay];
+      delivered.delete(c - DoneDelay);
+      check_ecc_log(r);
+      if (!r.cas.tag.rmw && !r.cas.tag.scrub) begin
+        fill_exp = 1'b1;
+        check_fill(r.cas, r.bad ? RespSlvErr : RespOkay, r.data);
+      end
+      if (r.cas.tag.rmw) begin
+        done_exp     = 1'b1;
+        withdraw_exp = r.bad && !r.cas.tag.scrub;
+        check_rmw_done(r.cas, r.bad, r.data);
+      end
+    end else begin
+      if (ecc_log.valid !== 1'b0) begin
+        fail("ECC event without a line");
+      end
+      if ((rd_fill.valid === 1'b1 || rmw_done.valid === 1'b1) && lost.size() == 0) begin
+        fail("completion without a read");
+      end else if (rd_fill.valid === 1'b1 || rmw_done.valid === 1'b1) begin
+        cas = lost.pop_front();
+        if (!cas.tag.rmw) begin
+          fill_exp = 1'b1;
+          check_fill(cas, RespSlvErr, '0);
+        end else begin
+          done_exp     = 1'b1;
+          withdraw_exp = !cas.tag.scrub;
+          check_rmw_done(cas, 1'b1, '0);
+        end
+      end
+    end
+    if (!fill_exp && rd_fill.valid !== 1'b0) begin
+      fail("unexpected read fill");
+    end
+    if (!done_exp && rmw_done.valid !== 1'b0) begin
+      fail("unexpected rmw_done");
+    end
+    if (!withdraw_exp && wr_cpl[1].valid !== 1'b0) begin
+      fail("unexpected withdrawal");
+    end
+
+    // Idle only with nothing in flight. The CAS of this cycle is not seen yet.
+    if (idle !== 1'b0 && (in_flight() - (issued.exists(
+            c
+        ) && !issued[c].write) != 0 || delivered.size() != 0 || wr_expect.size() - (issued.exists(
+            c
+        ) && issued[c].write) != 0)) begin
+      fail("idle with work in flight");
+    end
+  endtask
+
+  task automatic check_fill(cas_t cas, resp_e resp, logic [LineWidth-1:0] data);
+    if (rd_fill.valid !== 1'b1 || rd_fill.port !== cas.tag.port || rd_fill.slot !== cas.tag.slot
+        || rd_fill.resp !== resp) begin
+      fail($sformatf(
+           "read fill %0b port %0d slot %0d resp %0d, expected port %0d slot %0d resp %0d",
+           rd_fill.valid,
+           rd_fill.port,
+           rd_fill.slot,
+           rd_fill.resp,
+           cas.tag.port,
+           cas.tag.slot,
+           resp
+           ));
+    end else if (rd_fill.data !== data) begin
+      fail($sformatf("read fill data, port %0d slot %0d", cas.tag.port, cas.tag.slot));
+    end
+    rd_slot_busy[cas.tag.port][cas.tag.slot] = 1'b0;
+    n_read++;
+  endtask
+
+  task automatic check_rmw_done(cas_t cas, bit bad, logic [LineWidth-1:0] data);
+    rmw_idx_t idx;
+    idx = cas.tag.rmw_idx;
+    if (rmw_done !== rmw_done_t'{valid: 1'b1, idx: idx, uncorrectable: bad}) begin
+      fail($sformatf("rmw_done %p, expected idx %0d uncorrectable %0b", rmw_done, idx, bad));
+    end
+    if (bad && !cas.tag.scrub) begin
+      if (wr_cpl[1] !== wr_cpl_t
+'{valid: 1'b1, port: cas.tag.port, slot: cas.tag.slot, resp: RespSlvErr}
+          ) begin
+        fail($sformatf(
+             "withdrawal %p, expected port %0d slot %0d", wr_cpl[1], cas.tag.port, cas.tag.slot));
+      end
+      wr_slot_busy[cas.tag.port][cas.tag.slot] = 1'b0;
+      n_rmw_failed++;
+    end
+    if (bad) begin
+      rmw_state[idx] = RmwIdle;
+    end else begin
+      rmw_state[idx] = RmwStored;
+      rmw_line[idx]  = data;
+      rmw_ready[idx] = cycle + $urandom_range(6);
+    end
+  endtask
+
+  task automatic check_ecc_log(result_t r);
+    if (!r.log) begin
+      if (ecc_log.valid !== 1'b0) begin
+        fail("ECC event on a clean line");
+      end
+      return;
+    end
+    if (ecc_log.valid !== 1'b1 || ecc_log.uncorrectable !== r.log_ue
+        || ecc_log.beat !== 3'(r.log_beat) || ecc_log.syndrome !== r.log_syndrome
+        || ecc_log.rank !== loc_rank[r.cas.loc] || ecc_log.bg !== loc_bg[r.cas.loc]
+        || ecc_log.ba !== loc_ba[r.cas.loc] || ecc_log.row !== loc_row[r.cas.loc]
+        || ecc_log.col !== loc_col[r.cas.loc]) begin
+      fail($sformatf(
+           "ECC event %p, expected uncorrectable %0b beat %0d syndrome %h",
+           ecc_log,
+           r.log_ue,
+           r.log_beat,
+           r.log_syndrome
+           ));
+    end
+    if (r.log_ue) begin
+      n_failed++;
+    end else begin
+      n_corrected++;
+    end
+  endtask
+
+  // ===========================================================================
+  // Stimulus for one cycle
+  // ===========================================================================
+  function automatic int free_slot(bit write, port_t port);
+    int start;
+    start = $urandom_range(BufLines - 1);
+    for (int i = 0; i < BufLines; i++) begin
+      int s;
+      s = (start + i) % BufLines;
+      if (write ? !wr_slot_busy[port][s] : !rd_slot_busy[port][s]) begin
+        return s;
+      end
+    end
+    return -1;
+  endfunction
+
+  function automatic int pick_rmw(rmw_state_e state, bit ready_only);
+    int start;
+    start = $urandom_range(NumRmw - 1);
+    for (int i = 0; i < NumRmw; i++) begin
+      int idx;
+      idx = (start + i) % NumRmw;
+      if (rmw_state[idx] == state && (!ready_only || rmw_ready[idx] <= cycle)) begin
+        return idx;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Chooses the CAS of this cycle, if any
+  function automatic bit next_cas(output cas_t cas);
+    int    idx;
+    int    slot;
+    port_t port;
+
+    cas.cycle = cycle;
+    cas.tag   = '0;
+    cas.loc   = $urandom_range(NumLocations - 1);
+    port      = port_t'($urandom);
+
+    if (!traffic || $urandom_range(99) >= cas_pct) begin
+      return 1'b0;
+    end
+
+    // RMW write once the old line is stored
+    idx = pick_rmw(RmwStored, 1'b1);
+    if (idx >= 0 && $urandom_range(1) == 0) begin
+      cas.write       = 1'b1;
+      cas.loc         = rmw_loc[idx];
+      cas.tag.rmw     = 1'b1;
+      cas.tag.rmw_idx = rmw_idx_t'(idx);
+      cas.tag.scrub   = rmw_scrub[idx];
+      cas.tag.port    = rmw_port[idx];
+      cas.tag.slot    = rmw_slot[idx];
+      rmw_state[idx]  = RmwIdle;
+      return 1'b1;
+    end
+
+    // RMW read of a partial write, or of a scrub rewrite
+    idx = pick_rmw(RmwIdle, 1'b0);
+    if (idx >= 0 && cycle >= block_until && $urandom_range(99) < rmw_pct) begin
+      cas.write       = 1'b0;
+      cas.tag.rmw     = 1'b1;
+      cas.tag.rmw_idx = rmw_idx_t'(idx);
+      if ($urandom_range(99) < scrub_pct) begin
+        cas.tag.scrub = 1'b1;
+      end else begin
+        slot = free_slot(1'b1, port);
+        if (slot < 0) begin
+          return 1'b0;
+        end
+        cas.tag.port = port;
+        cas.tag.slot = slot_t'(slot);
+        wr_slot_busy[port][slot] = 1'b1;
+        wbuf[port][slot].data    = random_data();
+        wbuf[port][slot].strb    = {$urandom, $urandom};
+        if ($urandom_range(3) == 0) begin
+          wbuf[port][slot].strb = '0;
+        end
+      end
+      rmw_state[idx] = RmwReading;
+      rmw_loc[idx]   = cas.loc;
+      rmw_port[idx]  = cas.tag.port;
+      rmw_slot[idx]  = cas.tag.slot;
+      rmw_scrub[idx] = cas.tag.scrub;
+      return 1'b1;
+    end
+
+    // Plain read or write
+    cas.write = ($urandom_range(99) >= read_pct) || cycle < block_until;
+    if (!cas.write && $urandom_range(99) < scrub_pct) begin
+      cas.tag.scrub = 1'b1;
+      return 1'b1;
+    end
+    slot = free_slot(cas.write, port);
+    if (slot < 0) begin
+      return 1'b0;
+    end
+    cas.tag.port = port;
+    cas.tag.slot = slot_t'(slot);
+    if (cas.write) begin
+      wr_slot_busy[port][slot] = 1'b1;
+      wbuf[port][slot].data    = random_data();
+      wbuf[port][slot].strb    = '1;
+      // Strobes of a write without RMW are ignored, the whole line is written
+      if ($urandom_range(4) == 0) begin
+        wbuf[port][slot].strb = {$urandom, $urandom};
+      end
+    end else begin
+      rd_slot_busy[port][slot] = 1'b1;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic logic [LineWidth-1:0] merge(logic [LineWidth-1:0] old, wbuf_data_t fresh);
+    logic [LineWidth-1:0] line;
+    for (int j = 0; j < LineBytes; j++) begin
+      line[8*j+:8] = fresh.strb[j] ? fresh.data[8*j+:8] : old[8*j+:8];
+    end
+    return line;
+  endfunction
+
+  task automatic drive_cycle();
+    cas_t                          cas;
+    issue_t                        issue;
+    logic       [   LineWidth-1:0] data;
+    logic       [LineEccWidth-1:0] driven;
+    dfi_line_t                     line;
+    wbuf_data_t [    NumPorts-1:0] bufs;
+    bit                            loss;
+
+    // Command
+    issue       = '0;
+    issue.phase = phase_t'($urandom);
+    issue.id    = 5'($urandom);
+    if (next_cas(cas)) begin
+      issue.valid = 1'b1;
+      issue.cmd   = cas.write ? CmdWr : CmdRd;
+      issue.rank  = loc_rank[cas.loc];
+      issue.bg    = loc_bg[cas.loc];
+      issue.ba    = loc_ba[cas.loc];
+      issue.row   = loc_row[cas.loc];
+      issue.col   = loc_col[cas.loc];
+      issue.tag   = cas.tag;
+      issued[cycle] = cas;
+      if (cas.write) begin
+        if (cas.tag.scrub) begin
+          data = rmw_line[cas.tag.rmw_idx];
+        end else if (cas.tag.rmw) begin
+          data = merge(rmw_line[cas.tag.rmw_idx], wbuf[cas.tag.port][cas.tag.slot]);
+          n_merge++;
+        end else begin
+          data = wbuf[cas.tag.port][cas.tag.slot].data;
+        end
+        wr_expect[cycle+WrLineDelay] = ref_encode(data, ecc_on());
+        mem[loc_key(cas.loc)] = ref_encode(data, ecc_on());
+        n_write++;
+      end else begin
+        int ret;
+        ret      = cycle + int'($urandom_range(lat_max, lat_min));
+        ret      = (ret > last_ret) ? ret : last_ret + 1;
+        last_ret = ret;
+        pending.push_back('{cas: cas, ret: ret});
+      end
+      if (cas.tag.scrub) begin
+        n_scrub++;
+      end
+    end else if ($urandom_range(1) == 0) begin
+      // Other commands are not the data path's business
+      issue.valid = 1'b1;
+      issue.cmd   = ($urandom_range(1) == 0) ? CmdAct : CmdPre;
+      issue.tag   = cas_tag_t'($urandom);
+    end
+    cas_issue <= issue;
+
+    // Write buffer data, junk on every port but the one fetched
+    for (int p = 0; p < NumPorts; p++) begin
+      bufs[p].data = random_data();
+      bufs[p].strb = {$urandom, $urandom};
+    end
+    while (fetches.size() != 0 && fetches[0].cycle == cycle) begin
+      bufs[fetches[0].port] = fetches[0].line;
+      void'(fetches.pop_front());
+    end
+    wbuf_data <= bufs;
+
+    // Read line due this cycle
+    line.valid = 1'b0;
+    line.data  = {random_data(), 64'($urandom)};
+    if (pending.size() != 0 && pending[0].ret == cycle) begin
+      read_t rd;
+      rd = pending.pop_front();
+      delivered[cycle] = make_return(rd.cas, driven);
+      line.valid = 1'b1;
+      line.data = driven;
+      if (lost.size() != 0) begin
+        n_line_during_drain++;
+        line_since_loss = 1'b1;
+      end
+    end
+    rd_line <= line;
+
+    // Loss of read sync: every read decided up to now and not returned
+    loss = traffic && ($urandom_range(9999) < loss_pct);
+    rd_sync_loss <= loss;
+    if (loss) begin
+      n_loss++;
+      n_loss_during_drain += (lost.size() != 0);
+      n_loss_over_gap += (lost.size() != 0 && line_since_loss);
+      line_since_loss = 1'b0;
+      n_line_at_loss += line.valid;
+      while (pending.size() != 0) begin
+        read_t rd;
+        rd = pending.pop_front();
+        n_lost++;
+        if (rd.cas.tag.rmw) begin
+          n_lost_rmw++;
+        end
+        if (rd.cas.tag.rmw || !rd.cas.tag.scrub) begin
+          lost.push_back(rd.cas);
+        end
+      end
+      last_ret    = cycle;
+      block_until = cycle + 1 + int'($urandom_range(block_max, block_min));
+    end
+
+    if (in_flight() > max_in_flight) begin
+      max_in_flight = in_flight();
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      check_cycle(cycle - 1);
+      drive_cycle();
+      cycle <= cycle + 1;
+    end
+  end
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  task automatic wait_quiet();
+    traffic = 1'b0;
+    while (in_flight() != 0 || delivered.size() != 0 || wr_expect.size() != 0
+           || issued.size() != 0) begin
+      @(negedge clk);
+    end
+    repeat (4) @(negedge clk);
+    if (idle !== 1'b1) begin
+      fail("not idle after draining");
+    end
+    // Withdraw the RMW sequences still waiting for their write
+    for (int i = 0; i < NumRmw; i++) begin
+      if (rmw_state[i] == RmwStored && !rmw_scrub[i]) begin
+        wr_slot_busy[rmw_port[i]][rmw_slot[i]] = 1'b0;
+      end
+      rmw_state[i] = RmwIdle;
+    end
+  endtask
+
+  task automatic run(int unsigned cycles);
+    traffic = 1'b1;
+    repeat (cycles) @(negedge clk);
+    wait_quiet();
+  endtask
+
+  task automatic knobs(int unsigned cas, int unsigned rd, int unsigned rmw, int unsigned scrub,
+                       int unsigned err, int unsigned lmin, int unsigned lmax, int unsigned loss,
+                       int unsigned bmin, int unsigned bmax);
+    cas_pct   = cas;
+    read_pct  = rd;
+    rmw_pct   = rmw;
+    scrub_pct = scrub;
+    err_pct   = err;
+    lat_min   = lmin;
+    lat_max   = lmax;
+    loss_pct  = loss;
+    block_min = bmin;
+    block_max = bmax;
+  endtask
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("SEED=%d", seed)) begin
+      seed = 1;
+    end
+    void'($urandom(seed));
+    build_code();
+
+    cfg            = '0;
+    cfg.ecc.ecc_en = 1'b1;
+    cas_issue      = '0;
+    rd_line        = '0;
+    rd_sync_loss   = 1'b0;
+    wbuf_data      = '0;
+    cycle          = 0;
+    errors         = 0;
+    last_ret       = 0;
+    block_until    = 0;
+    traffic        = 1'b0;
+    max_in_flight  = 0;
+    for (int i = 0; i < NumLocations; i++) begin
+      loc_rank[i] = rank_t'($urandom);
+      loc_bg[i]   = bg_t'($urandom);
+      loc_ba[i]   = ba_t'($urandom);
+      loc_row[i]  = row_t'($urandom);
+      loc_col[i]  = lcol_t'($urandom);
+    end
+    for (int i = 0; i < NumRmw; i++) begin
+      rmw_state[i] = RmwIdle;
+    end
+    knobs(0, 0, 0, 0, 0, 1, 1, 0, 0, 0);
+
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+    repeat (3) @(negedge clk);
+    if (idle !== 1'b1) begin
+      fail("not idle after reset");
+    end
+
+    // Mixed traffic with single and double bit errors
+    knobs(70, 50, 20, 5, 6, 4, 30, 0, 0, 0);
+    run(3000);
+
+    // Back-to-back CAS, writes only then reads only
+    knobs(100, 0, 0, 0, 0, 4, 12, 0, 0, 0);
+    run(300);
+    knobs(100, 100, 0, 0, 3, 4, 12, 0, 0, 0);
+    run(300);
+
+    // Return queue near its depth: long latency at one read per cycle
+    knobs(100, 100, 0, 0, 2, 55, 56, 0, 0, 0);
+    run(400);
+
+    // Read sync loss, with new reads returning while lost ones drain
+    knobs(100, 80, 20, 5, 3, 6, 20, 300, 0, 2);
+    run(4000);
+
+    // Near the queue depth. Reads resume only after the DFI block, which
+    // lasts at least the spread of the PHY read latency.
+    knobs(100, 100, 15, 5, 2, 40, 56, 150, 16, 20);
+    run(2000);
+
+    // ECC disabled: lines arrive unchecked and the check lane is zero
+    cfg.ecc.ecc_en = 1'b0;
+    knobs(70, 50, 20, 5, 6, 4, 30, 20, 0, 4);
+    run(1500);
+    cfg.ecc.ecc_en = 1'b1;
+    mem.delete();
+    knobs(70, 50, 20, 5, 6, 4, 30, 20, 0, 4);
+    run(1500);
+
+    $display("tb_dp: %0d writes (%0d merged), %0d port reads, %0d scrub CAS", n_write, n_merge,
+             n_read, n_scrub);
+    $display("tb_dp: %0d corrected, %0d uncorrectable (%0d RMW withdrawn)", n_corrected, n_failed,
+             n_rmw_failed);
+    $display("tb_dp: %0d sync losses, %0d reads lost (%0d RMW), %0d lines during a drain", n_loss,
+             n_lost, n_lost_rmw, n_line_during_drain);
+    $display(
+        "tb_dp: %0d losses during a drain (%0d after a line), %0d with a line in the same cycle",
+        n_loss_during_drain, n_loss_over_gap, n_line_at_loss);
+    $display("tb_dp: %0d reads in flight at most", max_in_flight);
+
+    if (errors == 0 && n_merge > 100 && n_rmw_failed > 5 && n_lost_rmw > 5
+        && n_line_during_drain > 5 && n_loss_over_gap > 0 && n_line_at_loss > 0
+        && max_in_flight >= 50 && n_scrub > 20
+        && ((n_corrected > 100 && n_failed > 20) || !EccEnable)) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $error("tb_dp: %0d errors, or a scenario was not reached", errors);
+      $display("TEST FAILED");
+      $finish;
+    end
+  end
+
+  initial begin
+    repeat (WatchdogCycles) @(posedge clk);
+    $error("tb_dp: watchdog");
+    $display("TEST FAILED");
+    $finish;
+  end
+
+endmodule

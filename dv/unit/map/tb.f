@@ -1,0 +1,6 @@
++incdir+../../../rtl/include
++incdir+../../../map
+../../../rtl/pkg/vd_pkg.sv
+../../../rtl/pkg/vd_reg_pkg.sv
+-F ../../../rtl/units/vd_map.f
+tb_map.sv

@@ -1,0 +1,184 @@
+// =============================================================================
+// vd_dp.sv : data path, SECDED and read-modify-write
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_dp
+  import vd_pkg::*;
+  import vd_dp_pkg::*;
+(
+    input logic             clk_i,
+    input logic             rst_ni,
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only the ECC enable of the active configuration is read here.
+    input vd_reg_pkg::cfg_t cfg_i,
+    // Phase, source and id of a CAS matter to the DFI and front ends only.
+    input issue_t           cas_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Port write buffers
+    output wbuf_rd_t                  wbuf_rd_o,
+    input  wbuf_data_t [NumPorts-1:0] wbuf_data_i,
+
+    // DFI lines
+    output dfi_line_t wr_line_o,
+    input  dfi_line_t rd_line_i,
+    input  logic      rd_sync_loss_i,
+
+    // Completions and events
+    output rd_fill_t        rd_fill_o,
+    output wr_cpl_t   [1:0] wr_cpl_o,
+    output rmw_done_t       rmw_done_o,
+    output ecc_log_t        ecc_log_o,
+    output logic            idle_o
+);
+
+  // Reads in flight are at most 1 + CmdDelay + ceil((3 + trddata_en +
+  // tphy_rdlat + 4) / 4) plus the DFI line delay, 56 with every field at its
+  // largest value and a two-cycle DFI delay, so 64 entries leave a margin.
+  localparam int unsigned RtnDepth = 64;
+
+  // ===========================================================================
+  // Issue register
+  // ===========================================================================
+  logic       wr_q;
+  logic       rd_q;
+  rtn_entry_t entry_q;
+  logic       cas_data;
+  logic       ecc_on;
+
+  assign cas_data = cas_issue_i.valid && (cas_issue_i.cmd == CmdRd || cas_issue_i.cmd == CmdWr);
+  assign ecc_on   = EccEnable && cfg_i.ecc.ecc_en;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_q <= 1'b0;
+      rd_q <= 1'b0;
+    end else begin
+      wr_q <= cas_issue_i.valid && cas_issue_i.cmd == CmdWr;
+      rd_q <= cas_issue_i.valid && cas_issue_i.cmd == CmdRd;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (cas_data) begin
+      entry_q <= '{
+          tag: cas_issue_i.tag,
+          rank: cas_issue_i.rank,
+          bg: cas_issue_i.bg,
+          ba: cas_issue_i.ba,
+          row: cas_issue_i.row,
+          col: cas_issue_i.col
+      };
+    end
+  end
+
+  // ===========================================================================
+  // RMW store
+  // ===========================================================================
+  logic                     rmw_wr_en;
+  rmw_idx_t                 rmw_wr_idx;
+  logic     [LineWidth-1:0] rmw_wr_line;
+  logic                     rmw_rd_en;
+  rmw_idx_t                 rmw_rd_idx;
+  logic     [LineWidth-1:0] rmw_rd_line;
+
+  vd_dp_rmw u_rmw (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .wr_en_i  (rmw_wr_en),
+      .wr_idx_i (rmw_wr_idx),
+      .wr_line_i(rmw_wr_line),
+      .rd_en_i  (rmw_rd_en),
+      .rd_idx_i (rmw_rd_idx),
+      .rd_line_o(rmw_rd_line)
+  );
+
+  // ===========================================================================
+  // Write path
+  // ===========================================================================
+  logic wr_idle;
+
+  vd_dp_wr u_wr (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ecc_on_i    (ecc_on),
+      .wr_i        (wr_q),
+      .tag_i       (entry_q.tag),
+      .wbuf_rd_o   (wbuf_rd_o),
+      .wbuf_data_i (wbuf_data_i),
+      .wr_cpl_o    (wr_cpl_o[0]),
+      .rmw_rd_en_o (rmw_rd_en),
+      .rmw_rd_idx_o(rmw_rd_idx),
+      .rmw_line_i  (rmw_rd_line),
+      .wr_line_o   (wr_line_o),
+      .idle_o      (wr_idle)
+  );
+
+  // ===========================================================================
+  // Read path
+  // ===========================================================================
+  logic rd_idle;
+
+  vd_dp_rd #(
+      .RtnDepth(RtnDepth)
+  ) u_rd (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .ecc_on_i      (ecc_on),
+      .rd_i          (rd_q),
+      .entry_i       (entry_q),
+      .rd_line_i     (rd_line_i),
+      .rd_sync_loss_i(rd_sync_loss_i),
+      .rd_fill_o     (rd_fill_o),
+      .wr_cpl_o      (wr_cpl_o[1]),
+      .rmw_done_o    (rmw_done_o),
+      .ecc_log_o     (ecc_log_o),
+      .rmw_wr_en_o   (rmw_wr_en),
+      .rmw_wr_idx_o  (rmw_wr_idx),
+      .rmw_wr_line_o (rmw_wr_line),
+      .idle_o        (rd_idle)
+  );
+
+  assign idle_o = !wr_q && !rd_q && wr_idle && rd_idle;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT_KNOWN(a_cas_valid_known, cas_issue_i.valid, clk_i, rst_ni)
+  `VD_ASSERT(a_cas_tag_known, !cas_data || !$isunknown(cas_issue_i.tag), clk_i, rst_ni)
+  `VD_ASSERT(
+      a_wr_cpl_per_write,
+      cas_issue_i.valid && cas_issue_i.cmd == CmdWr && !cas_issue_i.tag.scrub |=> wr_cpl_o[0].valid && wbuf_rd_o.valid,
+      clk_i, rst_ni)
+  `VD_ASSERT(a_wr_cpl_has_write, wr_cpl_o[0].valid |-> $past
+                                 (cas_issue_i.valid && cas_issue_i.cmd == CmdWr), clk_i, rst_ni)
+  `VD_ASSERT(a_wr_line_delay,
+             cas_issue_i.valid && cas_issue_i.cmd == CmdWr |-> ##(WrLineDelay) wr_line_o.valid,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_wr_line_has_write, wr_line_o.valid |-> $past
+                                  (cas_issue_i.valid && cas_issue_i.cmd == CmdWr, WrLineDelay),
+             clk_i, rst_ni)
+
+`ifndef VD_NO_ASSERT
+  // An RMW write must find its old line stored and not yet merged
+  logic [NumRmw-1:0] rmw_ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rmw_ready_q <= '0;
+    end else begin
+      if (rmw_rd_en) begin
+        rmw_ready_q[rmw_rd_idx] <= 1'b0;
+      end
+      if (rmw_wr_en) begin
+        rmw_ready_q[rmw_wr_idx] <= 1'b1;
+      end
+    end
+  end
+
+  `VD_ASSERT(a_rmw_write_after_store, !rmw_rd_en || rmw_ready_q[rmw_rd_idx], clk_i, rst_ni)
+`endif
+
+endmodule
