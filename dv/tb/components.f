@@ -1,0 +1,5 @@
++incdir+../../rtl/include
+vd_ddr4_model.sv
+vd_phy_model.sv
+vd_axi_bfm.sv
+vd_apb_bfm.sv
