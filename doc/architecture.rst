@@ -41,7 +41,7 @@ in vd_ddrc.
      - 8
      - Line address to rank, bank group, bank, row and column, window and
        partition check
-     - One pipeline register
+     - Output register and skid register
    * - vd_hcmd
      - 1
      - Hard front end, open-row policy, command queue and slot release per
@@ -59,7 +59,7 @@ in vd_ddrc.
    * - vd_dp
      - 1
      - Write fetch and ECC encode, RMW merge, read decode, error logs
-     - 16 RMW lines, read return FIFO
+     - 16 RMW lines, 64-entry read return FIFO
    * - vd_dfi
      - 1
      - DFI 1:4 command, write data and read data groups, CS and ODT, read
@@ -96,9 +96,13 @@ vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
 A port splits a burst into line requests, at most one per cycle. A read line
 leaves only with a reserved read buffer slot and a write line only once its
 data is complete in the write buffer. vd_map registers each line and either
-passes the decoded request on or returns a rejection, which the port completes
-with DECERR. Hard requests go to vd_hcmd. In this release soft requests stall
-at the map output, because vd_soft is not present.
+passes the decoded request on or returns a rejection one cycle later, which
+the port completes with DECERR. A skid register behind its output lets it
+take one line per cycle while the back end holds the output, and its ready
+depends on the skid alone. A disabled port runs as usual and its map rejects every line,
+so each transfer still gets a response. Hard requests go to vd_hcmd. In this
+release soft requests stall at the map output, because vd_soft is not
+present.
 
 vd_hcmd accepts a port's line when the port has no request in the back end,
 pulses the start trace, and looks up the open row of the target bank in the
@@ -109,10 +113,17 @@ presented in the cycle after the decision. vd_arb passes over a requestor for
 one cycle after it issued, because its level 3 slots may still hold the old
 command, so the requestor's next command can be decided three cycles after the
 previous one. A new request or a stored RMW line can have its command decided
-two cycles later. The request ends at the last data beat of its last CAS,
-computed from the decision cycle and phase, and the next line is accepted in
-the following cycle. A partial write presents its write only after vd_dp
-reports the old line stored in the RMW entry of its port.
+two cycles later. The request ends at the last data beat of its last CAS.
+In the cycle after the decision a counter is loaded with
+CmdDelay - 1 + floor((p + L + 3) / 4) from the registered phase, which keeps
+the phase off the adder, and the request ends when it reaches zero. The next
+line is accepted in the following cycle. A partial write presents its write
+only after vd_dp reports the old line stored in the RMW entry of its port.
+
+The open row table follows every decided PRE, ACT and PREA one cycle late,
+and a lookup applies the registered command itself, so it sees every decision
+up to the previous cycle. The request type is taken from that view, while the
+command sequence also honours a PREA decided in the cycle of the lookup.
 
 4 Command scheduling
 ====================
@@ -150,7 +161,7 @@ requestors each and 3-bit counters.
 ===========
 
 The write and read pipelines have the fixed delays below, counted in cycles
-from the decision cycle t of the CAS.
+from the decision cycle t of the CAS. The write pipeline is listed first.
 
 .. list-table:: Write pipeline
    :header-rows: 1
@@ -161,34 +172,73 @@ from the decision cycle t of the CAS.
    * - t
      - Write CAS decided, seen by vd_dp in cas_issue
    * - t + 1
-     - Line requested from the port's write buffer (wbuf_rd_o, port and slot)
+     - Line requested from the port's write buffer (wbuf_rd_o, port and
+       slot) and write completion with OKAY to the port (wr_cpl_o[0])
+   * - t + 2
+     - Old line of an RMW write read from its RMW entry
    * - t + 3
-     - Write command on the DFI (CmdDelay 3)
-   * - t + 3
-     - Data and strobes back from the port (WbufRdDelay 2), merged with the
-       RMW entry when the CAS is an RMW write, and encoded
+     - Write command on the DFI (CmdDelay 3). Data and strobes back from the
+       port (WbufRdDelay 2 after the request), merged with the old line
+       under the strobes for an RMW write, and encoded
    * - t + 4
-     - Encoded 576-bit line at vd_dfi (WrLineDelay 4), driven on the DFI from
-       the next cycle at tphy_wrlat and tphy_wrdata after the command
+     - Encoded 576-bit line at vd_dfi (WrLineDelay 4), pushed into the
+       8-line write queue or passed straight to the output register
+   * - t + 5
+     - Earliest cycle of the first data phase on the DFI, reached when
+       tphy_wrlat + tphy_wrdata is 8 and the command is on phase 0
+
+vd_dfi places the wrdata_en and data phases of each write in a schedule when
+the command leaves the first stage of its pipeline, and pops the queue at the
+last data phase of a line. A phase that starts the next line in the cycle the
+previous one ends reads the entry behind the head.
 
 A read CAS pushes its tag (port, slot, RMW entry, bank address) into the
-64-entry return FIFO of vd_dp when it is decided. vd_dfi asserts rddata_en,
-registers the PHY read data, and collects the four data phases of each read in
-command order. The first read after reset or after a recovery runs alone and
-sets the PHY latency that every later read must meet exactly, so a missing,
-late or extra phase is caught before any line moves on. vd_dfi hands whole
-lines to vd_dp two cycles after the last data phase. vd_dp decodes each beat,
-pops the FIFO and writes the line into the port's read buffer, or, for an RMW
-read, into the port's RMW entry, reporting rmw_done RmwStoreDelay (2) cycles
-after the line arrives. RMW entries 0 to 7 belong to the hard ports and
-entries 8 to 15 will be shared by soft requests. On a loss of read
-synchronisation vd_dfi pulses rd_sync_loss and blocks read CAS commands, and
-vd_dp completes every read in its FIFO with SLVERR, withdrawing RMW writes.
+64-entry return FIFO of vd_dp in cycle t + 1. vd_dfi drives rddata_en from its
+own schedule, registers the PHY read data, and checks every valid phase one
+cycle after its DFI cycle against the expected phases. The read pipeline is
+listed below, with D the DFI cycle of the last data phase of the read.
+
+.. list-table:: Read pipeline
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Cycle
+     - Step
+   * - t + 3
+     - Read command on the DFI, rddata_en trddata_en clocks after it
+   * - D + 1
+     - Data phases checked and the line assembled from beat pairs
+   * - D + 2
+     - Line at vd_dp (D + 3 for the read that learns the latency, which
+       waits for one idle DFI cycle)
+   * - D + 3
+     - Syndromes of the eight beats registered
+   * - D + 4
+     - Beats corrected, line written into the port's read buffer
+       (rd_fill_o), or into the RMW entry with rmw_done (RmwStoreDelay 2)
+
+The first read after reset or after a recovery runs alone and sets the PHY
+latency that every later read must meet exactly, so a missing, late or extra
+phase is caught before any line moves on. RMW entries 0 to 7 belong to the
+hard ports and entries 8 to 15 will be shared by soft requests. An RMW read
+with an uncorrectable or lost line reports rmw_done with its uncorrectable
+bit set, together with the withdrawal of its write on wr_cpl_o[1].
+
+On a loss of read synchronisation vd_dfi pulses rd_sync_loss and raises
+rd_block, which stops vd_arb from deciding read CAS commands. vd_dp registers
+the pulse and then turns every read still in its FIFO into a lost read. Lost
+reads drain one per cycle in which no line arrives from vd_dfi, each as an
+SLVERR fill with zero data, because the last line in the pipeline may belong
+to another port. New reads queue behind them.
 
 The port buffers are one-port RAMs. The back-end side always wins, because it
 cannot stall, and the AXI side waits in a two-beat skid register. A port moves
 at most one line every two cycles on each AXI channel, so one access per cycle
-is enough on average.
+is enough on average. A write slot is freed once its line has both been read
+by vd_dp and completed, in either order, or has been withdrawn or rejected. A
+read slot is freed when its line is read out to the R channel. Completions
+reach the per-burst counters of a port one cycle after the event, which adds
+one cycle before a B response and before a read burst can start.
 
 6 Budgets
 =========
@@ -226,6 +276,7 @@ DDR4-3200 timing set.
      - One request per tRP + tRCD + CL per requestor, well below one PRE/ACT
        per cycle
    * - Write line queue in vd_dfi
-     - 8 lines, for tphy_wrlat + tphy_wrdata from 12 to 32 nCK
+     - 8 lines, for tphy_wrlat + tphy_wrdata from 8 to 37 nCK
    * - Read return FIFO in vd_dp
-     - 64 reads, enough for the largest trddata_en and tphy_rdlat
+     - 64 reads, against at most 56 in flight with trddata_en and
+       tphy_rdlat at the largest values of their fields

@@ -52,7 +52,7 @@ covers it.
      - Every source registers its best two candidates, drops the one that
        issued and lets the second stand in.
      - unit_arb (two requestors of one rank back to back). Soft part not
-       built in this release; planned test: soft_b2b, target4_stream
+       built in this release. Planned test: soft_b2b, target4_stream
    * - 5
      - The decision loop with bypass maximum, window compare, arbitration,
        phase placement and timing update needs about 2.95 ns against 2.5 ns.
@@ -77,7 +77,7 @@ covers it.
      - high
      - One RMW entry is reserved for each hard requestor, and soft requests
        share the rest.
-     - Reserved entries built. Soft part not built in this release; planned
+     - Reserved entries built. Soft part not built in this release. Planned
        test: rmw_soft_saturate
    * - 8
      - A soft row hit and an aged miss to one bank are offered together and
@@ -87,17 +87,19 @@ covers it.
      - Level 1 never issues a PRE or ACT to the bank of the same cycle's CAS,
        and a candidate whose bank was precharged or activated in the previous
        cycle is dropped.
-     - unit_arb. Soft part not built in this release; planned test:
+     - unit_arb. Soft part not built in this release. Planned test:
        soft_same_bank
    * - 9
      - Two reads a cycle apart and the first one returns a cycle late. Its
        data lands in the second read's window, passes ECC and returns with
        OKAY, and every later read shifts.
      - high
-     - A late or missing beat is a loss of read synchronisation. Reads stop,
-       every read in flight completes with SLVERR, RMW writes are withdrawn,
-       and reads resume after rddata_valid has stayed low for tphy_rdlat.
-     - rd_sync_loss
+     - A late, missing or extra beat is a loss of read synchronisation.
+       Reads stop, every read in flight completes with SLVERR, RMW writes are
+       withdrawn, and reads resume once rddata_valid has stayed low for
+       tphy_rdlat and no read is still due. The next read learns the latency
+       again.
+     - rd_sync_loss, unit_dfi, unit_dp
    * - 10
      - Update grants tied to rank 0's refresh. With rank 0 in self-refresh no
        update is ever granted, paid-back refreshes grant several in one
@@ -105,7 +107,7 @@ covers it.
      - high
      - A dedicated update slot opens once per tREFI whatever the rank roles
        and states, and training is handed over before traffic starts.
-     - Not built in this release; planned test: upd_slot
+     - Not built in this release. Planned test: upd_slot
    * - 11
      - A hard refresh window with two scrub lines, one corrected. The window
        grows by about 150 nCK with other ranks' traffic and a held hard
@@ -114,42 +116,47 @@ covers it.
      - The hard refresh slot has a fixed length for the largest scrub count
        with every line rewritten and the worst level 2 wait. A count that
        does not fit is refused at commit and scrubbing stops at the slot end.
-     - Not built in this release; planned test: scrub_hard
+     - Not built in this release. Planned test: scrub_hard
    * - 12
      - A hard read arrives just after power-down entry and waits tCKE, then
        tXP, 18 nCK against the 10 counted, plus the DFI low-power wakeup.
      - high
      - The exit term is tCKE + tXP plus the wakeup when the low-power
        handshake may run, and the commit checks it against the budget.
-     - Not built in this release; planned test: pd_exit
+     - Not built in this release. Planned test: pd_exit
    * - 13
      - A short idle timer drops CKE during write recovery because tRDPDEN and
        tWRPDEN are not tracked.
      - medium
      - Both are tracked in vd_timing and checked by the device model.
-     - Not built in this release; planned test: pd_entry
+     - Not built in this release. Planned test: pd_entry
 
 2 Second review
 ===============
 
-The revised plan was reviewed the same way. Its findings are below.
+The revised plan was reviewed the same way. Its findings are below, with the
+state of each fix in this release.
 
 .. list-table:: Second review
    :header-rows: 1
-   :widths: 4 30 8 32 26
+   :widths: 4 24 7 25 18 22
 
    * - No.
      - Failing case
      - Severity
      - Fix or reason
+     - Status
      - Covered by
    * - 1
      - A read after self-refresh exit waits only tXS and reaches the DRAM
        before its DLL has locked.
      - high
      - No read of the rank, whether normal, RMW or scrub, issues before
-       tXSDLL after the exit. vd_timing tracks it already.
-     - Self-refresh not built in this release; planned test: sr_exit_read
+       tXSDLL after the exit.
+     - Built in vd_timing. Self-refresh itself is not built, so no exit
+       occurs yet.
+     - unit_arb, with self-refresh entry and exit driven as maintenance
+       commands. Planned test: sr_exit_read
    * - 2
      - The PHY master is granted while rows are open, and the rows are still
        counted as open afterwards.
@@ -157,7 +164,8 @@ The revised plan was reviewed the same way. Its findings are below.
      - Every rank is precharged, or put into self-refresh when the PHY asks
        for it, before the acknowledge, and every row is marked closed. The
        slot and the bound include entry, exit and re-activation.
-     - Not built in this release; planned test: phymstr_open_rows
+     - Specified, with the update term of the bound. Not built.
+     - Planned test: phymstr_open_rows
    * - 3
      - Round-robin with a waiting rank keeping its turn leaves all ranks in
        the same write or read phase, so their write-to-read waits line up and
@@ -165,19 +173,23 @@ The revised plan was reviewed the same way. Its findings are below.
      - high
      - A rank served in its turn keeps the turn for one more CAS, unless that
        would put a read behind a write, which staggers the waits of the
-       ranks.
+       ranks. The bound is derived for this rule.
+     - Built in vd_arb
      - target2_inphase, target2_random, wtr_reorder, unit_arb
    * - 4
      - A hard requestor takes its next request before its previous data has
        finished, so the request's latency starts before the analysis allows.
      - high
      - The next request is accepted only in the cycle after the last data
-       beat of the previous one.
-     - hard_random, wrwr_rank1, wrwr_rank2, wrwr_rank4
+       beat of the previous one, computed from the decision cycle and phase
+       of its last CAS.
+     - Built in vd_hcmd
+     - unit_hcmd, hard_random, wrwr_rank1, wrwr_rank2, wrwr_rank4
    * - 5
      - A refresh falls while a hard request waits, closes its row, and the
        request waits in the CAS queue a second time.
      - high
      - The refresh term is one slot plus a complete ACT to data worst case
        with all interference, added to the full wait before the slot.
-     - Not built in this release; planned test: ref_close
+     - Specified, with the refresh term of the bound. Refresh is not built.
+     - Planned test: ref_close

@@ -96,6 +96,7 @@ All ports are disabled afterwards, so the controller is started by a commit
 accepts a transfer while the logic behind it is in reset:
 
 - all AXI READY and VALID outputs are low while the core domain is in reset,
+  and AWREADY, WREADY and ARREADY stay low in the first cycle after it,
 - each APB access completes at once with PSLVERR while the core domain is in
   reset and until its release has been synchronised into the APB domain,
 - an APB access in flight when the core reset is asserted completes with
@@ -103,9 +104,11 @@ accepts a transfer while the logic behind it is in reset:
 
 AXI transactions outstanding when rst_ni is asserted are lost without a
 response, so the AXI managers must be reset with the core domain or discard
-them. An AXI or APB access presented in the first cycle after a reset ends is
-handled normally. The DFI outputs take the values below while the core domain
-is in reset. reset_n and cke keep them until skip-init (section 8.5).
+them. An APB access presented in the first cycle after a reset ends is handled
+normally. An AXI access presented in that cycle waits for its READY, which
+rises in the next cycle, and is then handled normally. The DFI outputs take
+the values below while the core domain is in reset. reset_n and cke keep them
+until skip-init (section 8.5).
 
 .. list-table:: DFI outputs in core reset
    :header-rows: 1
@@ -117,8 +120,8 @@ is in reset. reset_n and cke keep them until skip-init (section 8.5).
      - 0, the DRAM is held in reset
    * - cke, all ranks and phases
      - 0
-   * - cs_n, all ranks and phases
-     - 1, no command
+   * - Command group, all phases
+     - No-command encoding of section 9.1, cs_n 1 on every rank
    * - odt, wrdata_en, rddata_en
      - 0
    * - Status, update, PHY master and low-power outputs
@@ -391,39 +394,56 @@ The burst types and sizes below are supported.
 
 .. list-table:: Supported bursts
    :header-rows: 1
-   :widths: 14 22 64
+   :widths: 12 16 54 18
 
    * - Burst
      - Beats
      - Addresses
+     - Line accesses
    * - INCR
      - 1 to 256
      - Each beat at the next 2^size boundary. The first beat may be unaligned.
+     - 1 to 64
    * - WRAP
      - 2, 4, 8 or 16
      - Start aligned to 2^size, wrapping at a boundary of beats x 2^size
+     - 1 to 9
    * - FIXED
      - 1 to 16
      - All beats at the start address
+     - 1
 
 All sizes from 1 byte (size 0) to 32 bytes (size 5) are supported. Narrow and
-unaligned beats use the byte lanes that AXI gives them. The manager must keep
-the AXI rules: no burst crosses a 4 KB boundary, WRAP bursts are aligned and
-of a legal length, size does not exceed 5, WLAST marks the last beat and
-write strobes are clear outside the bytes of the transfer. The port relies on
-these rules and its behaviour is not specified when they are broken. Write
-strobes are applied as given.
+unaligned beats use the byte lanes that AXI gives them. Write strobes are
+applied within the byte lanes of each beat, and strobes outside them are
+ignored.
+
+The manager must keep the AXI rules. No INCR burst crosses a 4 KB boundary,
+WRAP bursts are aligned to their size and of a legal length, size does not
+exceed 5, the reserved burst type is not used and WLAST marks the last beat.
+Because an INCR burst stays in one 4 KB page, a legal burst never needs more
+than 64 line accesses, which is the size of each port buffer. The port relies
+on these rules and its behaviour is not specified when they are broken. A
+read burst that needs more than 64 line accesses never completes, because it
+is returned only once all its lines are in the read buffer. In simulation the
+port flags a size above 5, an illegal WRAP length or alignment and an INCR
+burst across 4 KB with assertions.
 
 4.2 Lines
 ---------
 
 A burst is split into accesses of the 64-byte lines that its beats touch, in
-the order they are first touched. A line touched by several beats is one
-access. The one exception is a WRAP burst that starts inside a line and comes
-back to that line at its end, where the line may be accessed once or twice
-with the same result. A FIXED burst touches one line, its write beats are
-merged in beat order and its read beats all return data of one read of that
-line.
+the order they are first touched. Consecutive beats in one line form one
+access. A FIXED burst touches one line. Its write beats are merged in beat
+order, so a later beat wins on a byte written twice, and its read beats all
+return data of one read of that line.
+
+A WRAP burst of at most 64 bytes lies in one line and is one access. A longer
+WRAP burst covers 2, 4 or 8 whole lines. If it starts at a line boundary, each
+line is one access. If it starts inside a line, that line is accessed twice,
+first for the beats from the start address to the end of the line and last
+for the beats that wrap round to its beginning. For a write both accesses are
+partial writes, so each becomes a read-modify-write.
 
 A write line is sent to the DRAM only when all write data of that line has
 arrived. A write line whose 64 byte strobes are all set is a full write. Any
@@ -435,9 +455,12 @@ line (read-modify-write).
 ----------------
 
 A port holds AWREADY or ARREADY low while it has 32 write or 32 read
-transactions outstanding. WREADY may stay low until the AW of the burst has
-been accepted. Reads and writes of a port are sent to the back end each in
-acceptance order, and a read may pass a write that still waits for its data.
+transactions outstanding. It accepts at most two W beats ahead of the AW of
+their burst and then holds WREADY low until that AW has been accepted. Reads
+and writes of a port are sent to the back end each in acceptance order, and a
+read may pass a write that still waits for its data. While a commit runs
+(section 8.4) a port keeps accepting transactions within these limits but
+sends no new line to the back end.
 
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
 answers each line with DECERR, without a DRAM access. In this release no
@@ -458,14 +481,14 @@ failed RMW read (section 7). Write responses of one ID follow the order in
 which their AWs were accepted, and those of different IDs may overtake each
 other.
 
-Each line has a response code: DECERR when the address map rejects it, SLVERR
-when its read found an uncorrectable error or was lost to a loss of read
-synchronisation, and OKAY otherwise. Each R beat carries the code of the line
-that holds its address, so when one line of a burst fails, only the beats
-taken from that line carry SLVERR or DECERR and the others carry OKAY. For a
-full-width aligned burst these are the two beats of the line. BRESP is the
-most severe code of the burst's lines, DECERR over SLVERR over OKAY. The data
-of a beat with SLVERR or DECERR is not specified.
+Each line access has a response code: DECERR when the address map rejects
+it, SLVERR when its read found an uncorrectable error or was lost to a loss of
+read synchronisation, and OKAY otherwise. Each R beat carries the code of the
+line access it was taken from, so when one line of a burst fails, only the
+beats taken from that line carry SLVERR or DECERR and the others carry OKAY.
+For a full-width aligned burst these are the two beats of the line. Every R
+beat with SLVERR or DECERR carries zero data. BRESP is the most severe code of
+the burst's line accesses, DECERR over SLVERR over OKAY.
 
 4.5 Exclusive accesses
 ----------------------
@@ -495,18 +518,20 @@ column followed by three zero bits.
 5.1 Window
 ----------
 
-A port's window covers byte addresses from B = BASE x 2^20 up to, but not
-including, B + 2^SIZE_LOG2 (PORTp_WIN and PORTp_CFG). A line address A in the
-window has the line offset L = (A - B) / 64. An address outside the window is
-rejected. Windows are expected to be aligned to their size, which the commit
-does not check.
+A window must be aligned to its size. A port's window covers the byte
+addresses A whose bits 39 down to SIZE_LOG2 equal those of B = BASE x 2^20
+(PORTp_WIN and PORTp_CFG). Bits of B below SIZE_LOG2 are ignored, so a base
+that is not aligned acts as if rounded down to a multiple of 2^SIZE_LOG2. The
+commit does not check the alignment. An address in the window has the line
+offset L = (A mod 2^SIZE_LOG2) / 64, and an address outside it is rejected.
 
 5.2 Hard ports
 --------------
 
 A hard port decodes its line offset with the bank index in the lowest bits,
 so that consecutive lines rotate over the banks of its private bank table and
-stay in the rows they opened. With n = BANKS_LOG2 (2, 3 or 4) the fields are:
+stay in the rows they opened. With n = BANKS_LOG2 (2, 3 or 4, and a larger
+value decodes as 4) the fields are:
 
 ::
 
@@ -562,9 +587,10 @@ offset (SOFT_MAP0 and SOFT_MAP1). Bits above the top of L read as zero.
    rank       = RANK_TBL[select]
 
 The line is rejected when the selected rank is hard in the active
-configuration. Firmware chooses positions that do not overlap. Overlapping
-fields make several addresses reach one DRAM location, and the controller
-does not detect it.
+configuration. A soft port has no check that the row fits, and bits of L that
+no field takes are ignored. Firmware chooses positions that do not overlap
+and that together cover the window. Otherwise several addresses reach one
+DRAM location, which the controller does not detect.
 
 5.4 Rejected lines
 ------------------
@@ -631,15 +657,16 @@ address or resource, or states that the order is free.
      - Atomic. No other access to the line comes between its read and its
        write. When the write is withdrawn the line keeps its old value.
    * - Patrol scrub and normal traffic
-     - Atomic. The scrubber works only while all normal requests of its rank
+     - Atomic. The scrubber works only while every normal request of its rank
        is held (not in this release).
    * - Commit during traffic
      - Every line sent to the back end before the commit completes under the
        old configuration, and every line sent after it uses the new one. One
        burst may have lines on both sides.
    * - Loss of read synchronisation
-     - Each read issued before the event ends with SLVERR. Reads issued
-       after recovery are normal (section 9.5).
+     - Each read decided before the recovery and not yet delivered to the
+       data path ends with SLVERR. Reads decided after the recovery are
+       normal (section 9.6).
 
 7 Error cases
 =============
@@ -658,20 +685,20 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
    * - Line rejected by the address map (section 5.4)
      - DECERR on the line, no DRAM access
      - DECERR log, IRQ_STATUS.DECERR
-   * - Correctable ECC error in a read
+   * - Correctable ECC error in a read (section 9.4)
      - Data corrected, OKAY
      - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
    * - Uncorrectable ECC error in a read
-     - SLVERR on the line
+     - SLVERR with zero data on every beat of the line
      - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
    * - Uncorrectable ECC error in an RMW read
      - Write withdrawn, the line counts as SLVERR for BRESP and keeps its
        old value
      - As above
-   * - Loss of read synchronisation
-     - SLVERR on every read line issued before the event. RMW writes of
-       those reads are withdrawn with SLVERR.
-     - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC
+   * - Loss of read synchronisation (section 9.6)
+     - SLVERR with zero data on every lost read line. The RMW writes of lost
+       RMW reads are withdrawn with SLVERR.
+     - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC, once per loss
    * - APB access to an unmapped address
      - PSLVERR, PRDATA zero, no effect
      - None
@@ -691,9 +718,20 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
      - Not specified
      - None
 
-An uncorrectable error counts once per line, and the log records the first
-failing beat of the line. Correctable errors in a line with an uncorrectable
-error are not reported separately.
+7.1 ECC events
+--------------
+
+Every line read with ECC enabled, by a normal or an RMW read, gives at most
+one ECC event. The event is uncorrectable when any of the eight beats is
+uncorrectable, and correctable when no beat is uncorrectable and at least one
+beat was corrected, including a beat with a single check-bit error. The CE
+and UE counters count these events, so a line counts once whatever the number
+of failing beats. A lost read gives no event.
+
+The log of an uncorrectable event holds the lowest uncorrectable beat of the
+line and its syndrome, and the log of a correctable event holds the lowest
+corrected beat and its syndrome. Both hold the rank, bank group, bank, row and
+line column of the line.
 
 8 Registers
 ===========
@@ -712,64 +750,82 @@ described below.
 
 The DFI block places up to two commands in each controller cycle, one CAS and
 one other command, each on its own phase. DFI times below are counted in DRAM
-clocks from the DRAM clock of the command on the DFI. The DRAM clock of phase
-q in DFI cycle D is 4D + q.
+clocks (nCK). The DRAM clock of phase q in DFI cycle D is 4D + q, where DFI
+cycle D is the controller cycle in which dfi_o drives that phase, or in which
+dfi_i brings it to the controller.
 
 9.1 Commands
 ------------
 
 A command decided in cycle t on phase p is driven in cmd[p] of dfi_o in
-cycle t + CmdDelay (3). Commands use the DDR4 encoding in the table below,
-with A16, A15 and A14 also carrying RAS_n, CAS_n and WE_n. Phases without a
-command have cs_n high on all ranks.
+cycle t + CmdDelay (3). Commands use the DDR4 encoding in the table below.
+A16, A15 and A14 carry RAS_n, CAS_n and WE_n for every command but ACT.
+ras_n, cas_n and we_n always repeat A16 to A14, so for an ACT they carry row
+bits 16 to 14. Address, bank group and bank bits that the table does not name
+are 0.
 
 .. list-table:: Command encoding
    :header-rows: 1
-   :widths: 16 10 20 54
+   :widths: 18 8 16 34 24
 
    * - Command
      - act_n
-     - ras_n cas_n we_n
-     - Address and bank
+     - A16 A15 A14
+     - Address
+     - bg and bank
    * - ACT
      - 0
-     - row bits 16:14
-     - address = row, bg and bank
+     - Row bits 16:14
+     - Row
+     - Target bank
    * - PRE
      - 1
      - 0 1 0
-     - A10 = 0, bg and bank
+     - A10 = 0
+     - Target bank
    * - PREA
      - 1
      - 0 1 0
      - A10 = 1
+     - 0
    * - RD
      - 1
      - 1 0 1
-     - A9:A0 = {line col, 000}, A10 = 0, A12 = 1 (BL8), bg and bank
+     - A12 = 1 (BL8), A10 = 0, A9:A0 = {line col, 000}
+     - Target bank
    * - WR
      - 1
      - 1 0 0
      - As RD
-   * - REF
+     - Target bank
+   * - REF, SRE
      - 1
      - 0 0 1
      - None
+     - 0
    * - ZQCS, ZQCL
      - 1
      - 1 1 0
      - A10 = 0 for ZQCS, 1 for ZQCL
+     - 0
    * - MRS
      - 1
      - 0 0 0
-     - bg and bank select the mode register, address carries the value
+     - A13:A0 = mode register value
+     - Mode register
+   * - No command, PDE, PDX, SRX
+     - 1
+     - 1 1 1
+     - None
+     - 0
 
 cs_n is low only for the target rank, and only on the phase of its command.
-cke of each rank holds its value from phase to phase. It falls on the phase
-of a power-down or self-refresh entry (self-refresh entry is a REF with cke
-low) and rises on the phase of an exit, which is driven with cs_n high. In
-this release the only cke change is the rise at skip-init. reset_n follows the
-DRAM reset of section 8.5.
+A phase without a command, and the phase of a PDE, PDX or SRX, has cs_n high
+on every rank. The cke bit of each rank keeps its value from phase to phase
+and is low after a core reset. A PDE or SRE (a REF with cke low) drives it
+low from the phase of the command on, and a PDX or SRX drives it high from
+the phase of the command on. In this release the only cke change is the rise
+at skip-init. reset_n follows the DRAM reset of section 8.5.
 
 9.2 ODT
 -------
@@ -778,7 +834,7 @@ For a write to rank t, every rank whose bit is set in ODT_WR_MAP entry t
 drives odt high for 6 DRAM clocks from the write command's clock. For a read
 of rank t, every rank set in ODT_RD_MAP entry t drives odt high for 6 DRAM
 clocks starting CL - CWL clocks after the read command's clock. Overlapping
-windows merge.
+windows merge. The read offset CL - CWL is supported up to 15 (section 10.2).
 
 9.3 Write data
 --------------
@@ -789,51 +845,197 @@ n + tphy_wrlat + tphy_wrdata to n + tphy_wrlat + tphy_wrdata + 3. The k-th of
 these clocks carries beats 2k in bits 71:0 and 2k + 1 in bits 143:72. Each
 beat holds data bits 63:0 and ECC bits 71:64. Beat 0 holds line bytes 0 to 7.
 
-9.4 Read data
+9.4 ECC code
+------------
+
+Each beat is protected by the (72,64) SECDED code of M. Y. Hsiao (A Class of
+Optimal Minimum Odd-weight-column SEC-DED Codes, IBM Journal of Research and
+Development, 1970). Data bit j of a beat has the 8-bit column h(j), and ECC
+bit 64 + i is the even parity of the data bits j whose column has bit i set.
+The columns are the 56 bytes of weight 3 in ascending order, followed by the
+eight rotations of 0x1F, so each ECC bit covers 26 data bits. They are listed
+below in hexadecimal.
+
+.. list-table:: Columns h(j) of data bits j
+   :header-rows: 1
+   :widths: 20 10 10 10 10 10 10 10 10
+
+   * - Data bits
+     - +0
+     - +1
+     - +2
+     - +3
+     - +4
+     - +5
+     - +6
+     - +7
+   * - 0 to 7
+     - 07
+     - 0B
+     - 0D
+     - 0E
+     - 13
+     - 15
+     - 16
+     - 19
+   * - 8 to 15
+     - 1A
+     - 1C
+     - 23
+     - 25
+     - 26
+     - 29
+     - 2A
+     - 2C
+   * - 16 to 23
+     - 31
+     - 32
+     - 34
+     - 38
+     - 43
+     - 45
+     - 46
+     - 49
+   * - 24 to 31
+     - 4A
+     - 4C
+     - 51
+     - 52
+     - 54
+     - 58
+     - 61
+     - 62
+   * - 32 to 39
+     - 64
+     - 68
+     - 70
+     - 83
+     - 85
+     - 86
+     - 89
+     - 8A
+   * - 40 to 47
+     - 8C
+     - 91
+     - 92
+     - 94
+     - 98
+     - A1
+     - A2
+     - A4
+   * - 48 to 55
+     - A8
+     - B0
+     - C1
+     - C2
+     - C4
+     - C8
+     - D0
+     - E0
+   * - 56 to 63
+     - 1F
+     - 3E
+     - 7C
+     - F8
+     - F1
+     - E3
+     - C7
+     - 8F
+
+On a read the syndrome of a beat is its ECC bits XOR the ECC bits computed
+from its data bits. A zero syndrome means no error. A syndrome equal to h(j)
+flips data bit j back, and a syndrome with one bit set marks an error in that
+ECC bit and leaves the data as read. Both count as corrected. Every other
+syndrome is uncorrectable, and the beat is passed on as read. A line with an
+uncorrectable beat completes with SLVERR (section 4.4), and ECC events are
+reported as section 7.1 gives.
+
+9.5 Read data
 -------------
 
-For a read command on DRAM clock n, rddata_en is high on clocks n + trddata_en
-to n + trddata_en + 3. The PHY returns each read as four consecutive valid
-phases of rddata_valid, with beats in the same order and bit positions as
-write data, and returns reads in command order.
+For a read command on DRAM clock n, rddata_en is high on the clocks e0 to
+e0 + 3, with e0 = n + trddata_en. The deadline of the read is clock
+e0 + 3 + tphy_rdlat. The PHY returns each read as four valid phases of
+rddata_valid on consecutive clocks, with beats in the same order and bit
+positions as write data, and returns reads in command order.
 
-The controller learns the PHY's read latency from the first read after a core
-reset or after a loss of read synchronisation. That read is issued alone. No
-other read command issues from the cycle after its decision until its data
-has arrived and rddata_valid has then stayed low for one more cycle. Its four
-data phases must follow each other and must all arrive no later than
-tphy_rdlat clocks after its last rddata_en clock. The delay from its first
-rddata_en clock to its first data phase becomes the learned latency. Every
-later read must deliver its four data phases exactly the learned latency after
-its rddata_en clocks. The controller hands a line to the data path 2 cycles
-after the cycle of its last data phase, and 3 cycles for the learning read.
+Read data carries no tag, so the controller checks the clock of every valid
+phase. It learns the read latency L of the PHY from one read, the learning
+read, and then expects every read exactly L clocks after its rddata_en. The
+check runs in the states below. In cycle c it looks at the valid phases of
+DFI cycle c - 1. No read CAS is decided in a cycle whose state holds reads.
 
-9.5 Loss of read synchronisation
+.. list-table:: Read synchronisation states
+   :header-rows: 1
+   :widths: 13 33 32 22
+
+   * - State
+     - Entered in cycle
+     - Valid phases
+     - Reads
+   * - Idle
+     - Core reset, or end of a recovery
+     - None allowed
+     - Allowed. The first one decided is the learning read.
+   * - Learning
+     - t + 1, with t the decision cycle of the learning read
+     - Those of the learning read, by the rules below
+     - Held
+   * - Confirm
+     - D + 2, with D the DFI cycle of the learning read's fourth phase
+     - None allowed
+     - Held
+   * - Locked
+     - D + 3
+     - Exactly the phases expected at latency L
+     - Allowed
+   * - Recovery
+     - X + 2 after a loss in DFI cycle X (section 9.6)
+     - Any, discarded
+     - Held
+
+The valid phases of the learning read, with first rddata_en clock e0, must
+meet the rules below.
+
+- No valid phase comes before clock e0.
+- Its four valid phases are on consecutive clocks, from e0 + L to e0 + L + 3,
+  and the last is no later than its deadline, so L is at most tphy_rdlat.
+- No other valid phase follows in DFI cycle D, the cycle of the fourth phase.
+
+L becomes the learned latency, and the learning read's line goes to the data
+path in cycle D + 3. A read decided in state Locked must have its valid phases
+exactly on the clocks e0 + L to e0 + L + 3 of its own e0. In every DFI cycle
+checked in state Locked, the valid phases must be exactly those expected of
+all reads, and rddata_valid must be low on every other phase. The line of such
+a read goes to the data path in cycle D + 2, with D the DFI cycle of its
+fourth phase. A valid phase where none is allowed, a missing phase and a
+phase on the wrong clock are each a loss of read synchronisation.
+
+9.6 Loss of read synchronisation
 --------------------------------
 
-Read data carries no tag, so a late or missing beat cannot be told from the
-next read's data. The controller therefore treats each of these events as a
-loss of read synchronisation:
+With X the DFI cycle in which the first rule of section 9.5 is broken, the
+loss takes effect as follows:
 
-- a valid data phase that the learning read does not expect, before its
-  first rddata_en clock, after its fourth data phase or in the idle cycle
-  that follows,
-- a learning read whose data phases are not consecutive or not all there
-  tphy_rdlat clocks after its last rddata_en clock,
-- once the latency is learned, a cycle in which the valid data phases differ
-  from the phases expected at the learned latency.
+- in cycle X + 2 the loss is counted in RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC is
+  set and the state becomes Recovery,
+- every read decided in cycle X + 1 or earlier whose line has not gone to
+  the data path by cycle X + 1 is lost, and no line of it goes there later,
+- lost reads complete in CAS order with SLVERR and zero data, and the RMW
+  write of a lost RMW read is withdrawn with SLVERR,
+- valid phases that arrive in Recovery are discarded, and a rule broken in
+  Recovery is not a further loss,
+- writes continue throughout.
 
-On the event every read that has been issued and not yet completed, including
-reads whose command has not yet reached the DFI, completes with SLVERR, and
-their RMW writes are withdrawn. RD_SYNC_COUNT counts the event and
-IRQ_STATUS.RD_SYNC is set. No read command issues until no read is expected
-any more and rddata_valid has then stayed low for ceil(tphy_rdlat / 4)
-cycles, or one cycle when tphy_rdlat is 0. Data phases that arrive in that
-time are discarded and never returned as data. Writes continue throughout.
-The next read learns the latency again and queued reads follow it. A hard
-request held by a recovery is not covered by the latency bound.
+Recovery ends after N = max(1, ceil(tphy_rdlat / 4)) consecutive quiet cycles,
+counted from cycle X + 2. A cycle c is quiet when DFI cycle c - 1 has no valid
+phase and every read decided before cycle c has its deadline in a DFI cycle
+before c. When cycles c to c + N - 1 are quiet, the state is Idle from cycle
+c + N, and reads may be decided from that cycle. The next read learns the
+latency again and queued reads follow it. A hard request held by a recovery
+is not covered by the latency bound.
 
-9.6 DFI timing values
+9.7 DFI timing values
 ---------------------
 
 The DFI timing values are set in DFI0 in DRAM clocks. A commit whose write
@@ -842,17 +1044,18 @@ read values need no limit beyond their field widths.
 
 .. list-table:: Limits on DFI timing
    :header-rows: 1
-   :widths: 40 60
+   :widths: 36 64
 
    * - Limit
      - Reason
-   * - tphy_wrlat + tphy_wrdata >= 12
-     - The encoded line reaches the DFI block WrLineDelay (4) cycles after the
-       CAS decision and passes the line queue and the output register, so its
-       first beat can be on the DFI 3 cycles after the write command, 12
-       clocks after a command on phase 0.
-   * - tphy_wrlat + tphy_wrdata <= 32
-     - The write line queue holds 8 lines.
+   * - tphy_wrlat + tphy_wrdata >= 8
+     - The encoded line reaches the DFI block WrLineDelay (4) cycles after
+       the CAS decision, one cycle after the write command is on the DFI.
+       Its first beat can be driven from the next cycle, 8 clocks after a
+       command on phase 0.
+   * - tphy_wrlat + tphy_wrdata <= 37
+     - The write line queue holds 8 lines, enough for a write command in
+       every cycle on phase 3 up to this value.
 
 10 DRAM timing
 ==============
@@ -966,9 +1169,10 @@ two bursts belong to different ranks.
 10.2 Relations
 --------------
 
-The scheduler and the latency bound rely on the relations below. A commit
-whose timing set breaks one is refused with TimingRel (code 4), and random
-timing sets are drawn inside them.
+The scheduler and the latency bound rely on the relations below, and random
+timing sets are drawn inside them. A commit refuses a timing set with CL
+greater than CWL + tRTR with TimingRel (code 4). The commit does not check the
+other relations, so firmware must keep to them.
 
 .. list-table:: Timing relations
    :header-rows: 1
@@ -979,6 +1183,8 @@ timing sets are drawn inside them.
    * - CWL <= CL <= CWL + tRTR
      - A read of one rank can follow a write of another rank one cycle later,
        so one CAS per cycle keeps the bus busy
+   * - CL - CWL <= 15
+     - Largest read ODT offset (section 9.2)
    * - tCCD_S = 4, tCCD_S <= tCCD_L
      - A line fills the data bus for one cycle
    * - tRRD_S <= tRRD_L <= 2 tRRD_S
@@ -1015,14 +1221,15 @@ open-row policy:
 Rows stay open after a request. A partial write queues an RMW read of the
 line, then the write of the merged line to the same row. The write is offered
 only once the data path has stored the old line (section 11.8), and it is
-dropped when that read fails (section 7).
+dropped when that read is uncorrectable or lost (section 7).
 
 The next line of a port is accepted no earlier than the cycle after the last
 data beat of the current request's last CAS is on the DRAM bus, that is in
 cycle E + 1 or later, with E from section 12.1. A request whose RMW write is
 withdrawn ends when the withdrawal is known and is not measured, and the next
 line may be accepted from the following cycle. A PREA closes all rows of its
-rank, and the next request to a closed bank issues an ACT first.
+rank, and the next request to a closed bank issues an ACT first. This holds
+also for a PREA decided in the cycle the request is accepted.
 
 11.2 Decisions
 --------------
@@ -1151,7 +1358,7 @@ the upper limits, and the write latency limit on WrLineDelay.
    * - Read line delay
      - 2 or 3
      - Cycle of the last data phase of a read on dfi_i to the line at the data
-       path, 3 for the read that learns the latency (section 9.4)
+       path, 3 for the read that learns the latency (section 9.5)
    * - RmwStoreDelay
      - 2
      - Line of an RMW read at the data path to its old line stored
@@ -1164,16 +1371,18 @@ the upper limits, and the write latency limit on WrLineDelay.
 
 A hard request starts in the cycle S in which trace_hard_start_o pulses for
 its port. It ends in the cycle E in which its last data beat is on the DRAM
-bus, counted at the DFI command interface. With D the DFI cycle that carries
-the request's last CAS, p its phase and L = CL for a read or CWL for a write:
+bus, counted at the DFI command interface. With t the decision cycle of the
+request's last CAS, p its phase and L = CL for a read or CWL for a write:
 
 ::
 
-   E       = D + floor((p + L + 3) / 4)
+   E       = t + CmdDelay + floor((p + L + 3) / 4)
    latency = E - S
 
-The last CAS of a partial write is its RMW write. The hard front end computes
-the same value for the MAX_LAT registers.
+The CAS is on the DFI in cycle t + CmdDelay, so a verifier takes t + CmdDelay
+and p from the DFI command stream. The last CAS of a partial write is its RMW
+write. A partial write whose RMW write is withdrawn has no latency. The hard
+front end computes the same value for the MAX_LAT registers.
 
 The request type is open or close by the state of the target bank when the
 request starts, after all commands decided before cycle S. At the DFI this
@@ -1294,14 +1503,17 @@ can then block the ACT of the request.
 P_own covers the previous request of the same requestor, which ended at least
 K cycles of decision time before S: its write recovery, its read to
 precharge time and the tRAS of its ACT. T_learn covers one read latency
-learning (section 9.4), which holds every read, and through FCFS the writes
+learning (section 9.5), which holds every read, and through FCFS the writes
 queued behind a read, once after each reset.
 
 12.4 Bound per type
 -------------------
 
 The CAS of a request is offered at most A clocks after the start of cycle S,
-and its data starts at most X clocks after the start of cycle S:
+and its data starts at most X clocks after the start of cycle S, both in
+clocks of decision time. A CAS decided in cycle t on phase p starts its data
+at clock 4t + p + L, so the E of section 12.1 is at most
+S + K + floor((X + 3) / 4), which gives the bounds below.
 
 ::
 
