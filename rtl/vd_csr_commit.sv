@@ -1,0 +1,476 @@
+// =============================================================================
+// vd_csr_commit.sv : commit checks, quiesce and skip-init sequences
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_csr_commit
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+  import vd_csr_pkg::port_facts_t;
+  import vd_csr_pkg::rank_facts_t;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Configuration copies. The checks read only some fields of the shadow.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  cfg_t                shadow_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic [NumRanks-1:0] rank_hard_i,
+  output logic                copy_o,
+
+  // Requests from CTRL
+  input logic commit_i,
+  input logic skip_init_i,
+
+  // Quiesce and maintenance
+  output logic                      stop_o,
+  input  logic                      drained_i,
+  output maint_req_t [NumRanks-1:0] maint_o,
+  input  logic       [NumRanks-1:0] maint_ack_i,
+  output logic       [NumRanks-1:0] hold_o,
+  output logic                      dram_reset_n_o,
+
+  // Status
+  output logic         busy_o,
+  output commit_code_e code_o,
+  output logic         init_busy_o,
+  output logic         init_done_o,
+  output logic         commit_end_o,
+  output logic         init_end_o
+);
+
+  // Write data latency limits, tphy_wrlat + tphy_wrdata in nCK. The encoded
+  // line reaches the DFI block one cycle after the write command, so its
+  // first beat can leave 8 clocks after a command on phase 0. The upper limit
+  // is set by the depth of the DFI write line queue.
+  localparam int unsigned MinWrDataLat = 4 * (WrLineDelay - CmdDelay + 1);
+  localparam int unsigned MaxWrDataLat = 37;
+
+  localparam int unsigned MaxBanksLog2 = $clog2(NumBanks);
+  localparam int unsigned MinBanksLog2 = $clog2(NumBankGroups);
+  localparam int unsigned NumCodes = 2 ** $bits(commit_code_e);
+
+  // ===========================================================================
+  // Check facts
+  // ===========================================================================
+  function automatic port_facts_t port_facts(port_cfg_t port, logic [NumRanks-1:0] rank_hard);
+    port_facts_t                  facts;
+    logic        [MaxBanksLog2:0] used;
+    logic        [MaxBanksLog2:0] count;
+
+    used = (port.banks_log2 >= 3'(MaxBanksLog2)) ? (MaxBanksLog2 + 1)'(NumBanks)
+         : (MaxBanksLog2 + 1)'(1) << port.banks_log2;
+
+    facts.banks = '0;
+    for (int unsigned k = 0; k < NumBanks; k++) begin
+      if (k < used) begin
+        facts.banks[port.bank_tbl[k]] = 1'b1;
+      end
+    end
+    count = (MaxBanksLog2 + 1)'($countones(facts.banks));
+
+    facts.hard_port = port.enable && port.hard;
+    facts.soft_port = port.enable && !port.hard;
+    facts.rank = port.rank;
+    facts.rank_hard = rank_hard[port.rank];
+    facts.repeats = (count != used);
+    facts.groups_ok = (port.banks_log2 >= 3'(MinBanksLog2)) && (port.banks_log2 <= 3'(MaxBanksLog2));
+    for (int unsigned g = 0; g < NumBankGroups; g++) begin
+      if (facts.banks[g*BanksPerGroup+:BanksPerGroup] == '0) begin
+        facts.groups_ok = 1'b0;
+      end
+    end
+
+    facts.base      = port.base;
+    facts.size_log2 = port.size_log2;
+    return facts;
+  endfunction
+
+  // ===========================================================================
+  // Commit sequence
+  // ===========================================================================
+  typedef enum logic [3:0] {
+    CommitIdle,
+    CommitPorts,
+    CommitRanks,
+    CommitFlush,
+    CommitDecide,
+    CommitStop,
+    CommitDrain,
+    CommitPreaStart,
+    CommitPreaWait,
+    CommitCopy
+  } commit_state_e;
+
+  commit_state_e                state_d;
+  commit_state_e                state_q;
+  port_t                        first_d;
+  port_t                        first_q;
+  port_t                        second_d;
+  port_t                        second_q;
+  rank_t                        rank_d;
+  rank_t                        rank_q;
+  logic                         start;
+  logic                         walk_busy;
+  logic                         walk_start;
+  logic          [NumRanks-1:0] walk_mask;
+  cmd_e                         walk_cmd;
+  logic                         init_busy_q;
+  logic                         init_done_q;
+  logic          [NumCodes-1:0] fail_q;
+  commit_code_e                 first_fail;
+  commit_code_e                 code_q;
+  logic                         stop_q;
+
+  assign start = commit_i && (state_q == CommitIdle);
+
+  always_comb begin
+    first_fail = CommitOk;
+    for (int c = NumCodes - 1; c > 0; c--) begin
+      if (fail_q[c]) begin
+        first_fail = commit_code_e'(c);
+      end
+    end
+  end
+
+  always_comb begin
+    state_d  = state_q;
+    first_d  = first_q;
+    second_d = second_q;
+    rank_d   = rank_q;
+
+    unique case (state_q)
+      CommitIdle: begin
+        if (start) begin
+          first_d  = '0;
+          second_d = '0;
+          state_d  = CommitPorts;
+        end
+      end
+
+      // Every port with itself, then every pair once
+      CommitPorts: begin
+        if (second_q == port_t'(NumPorts - 1)) begin
+          if (first_q == port_t'(NumPorts - 1)) begin
+            rank_d  = '0;
+            state_d = CommitRanks;
+          end else begin
+            first_d  = first_q + 1'b1;
+            second_d = first_q + 1'b1;
+          end
+        end else begin
+          second_d = second_q + 1'b1;
+        end
+      end
+
+      CommitRanks: begin
+        rank_d = rank_q + 1'b1;
+        if (rank_q == rank_t'(NumRanks - 1)) begin
+          state_d = CommitFlush;
+        end
+      end
+
+      CommitFlush:     state_d = CommitDecide;
+      CommitDecide:    state_d = (first_fail != CommitOk) ? CommitIdle : CommitStop;
+      CommitStop:      state_d = CommitDrain;
+      CommitDrain:     state_d = drained_i ? CommitPreaStart : CommitDrain;
+      CommitPreaStart: state_d = (!walk_busy && !init_busy_q) ? CommitPreaWait : CommitPreaStart;
+      CommitPreaWait:  state_d = walk_busy ? CommitPreaWait : CommitCopy;
+      CommitCopy:      state_d = CommitIdle;
+      default:         state_d = CommitIdle;
+    endcase
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q  <= CommitIdle;
+      first_q  <= '0;
+      second_q <= '0;
+      rank_q   <= '0;
+    end else begin
+      state_q  <= state_d;
+      first_q  <= first_d;
+      second_q <= second_d;
+      rank_q   <= rank_d;
+    end
+  end
+
+  // ===========================================================================
+  // Checks, facts registered in one cycle and judged in the next
+  // ===========================================================================
+  logic              pair_valid_q;
+  logic              pair_self_q;
+  port_facts_t       first_facts_q;
+  // Only the pair checks read the second port, and they need part of it
+  /* verilator lint_off UNUSEDSIGNAL */
+  port_facts_t       second_facts_q;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic              rank_valid_q;
+  rank_facts_t       rank_facts_q;
+  logic              soft_seen_q;
+  logic              timing_fail;
+
+  logic        [6:0] wr_data_lat;
+
+  assign wr_data_lat = 7'(shadow_i.dfi.tphy_wrlat) + 7'(shadow_i.dfi.tphy_wrdata);
+  assign timing_fail = (9'(shadow_i.timing.cl) > 9'(shadow_i.timing.cwl) + 9'(shadow_i.timing.rtr))
+                    || (wr_data_lat < 7'(MinWrDataLat))
+                    || (wr_data_lat > 7'(MaxWrDataLat));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pair_valid_q <= 1'b0;
+      pair_self_q  <= 1'b0;
+      rank_valid_q <= 1'b0;
+    end else begin
+      pair_valid_q <= (state_q == CommitPorts);
+      pair_self_q  <= (first_q == second_q);
+      rank_valid_q <= (state_q == CommitRanks);
+    end
+  end
+
+  // Power-down exit time in cycles, common to every rank
+  logic [8:0] exit_nck;
+  logic [8:0] exit_cycles;
+
+  always_comb begin
+    exit_nck    = 9'(shadow_i.timing.cke) + 9'(shadow_i.timing.xp);
+    exit_cycles = (exit_nck + 9'd3) >> 2;
+    if (shadow_i.pwr.lp_en) begin
+      exit_cycles = exit_cycles + 9'(shadow_i.pwr.lp_wakeup_cycles);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (state_q == CommitPorts) begin
+      first_facts_q  <= port_facts(shadow_i.port[first_q], shadow_i.rank_hard);
+      second_facts_q <= port_facts(shadow_i.port[second_q], shadow_i.rank_hard);
+    end
+    if (state_q == CommitRanks) begin
+      rank_facts_q.budget_used <= shadow_i.rank_hard[rank_q] && shadow_i.pwr.pd_en[rank_q];
+      rank_facts_q.need        <= 17'(shadow_i.pwr.hard_bound[rank_q]) + 17'(exit_cycles);
+      rank_facts_q.budget      <= shadow_i.pwr.hard_budget[rank_q];
+      rank_facts_q.table_used  <= 3'(rank_q) < (3'd1 << shadow_i.soft_map.rank_bits);
+      rank_facts_q.table_hard  <= shadow_i.rank_hard[shadow_i.soft_map.rank_tbl[rank_q]];
+    end
+  end
+
+  logic [NumCodes-1:0] fail_d;
+  logic                soft_seen_d;
+  logic                both_hard;
+  logic [         5:0] pair_size;
+  logic [        19:0] pair_mask;
+  logic                windows_meet;
+
+  assign both_hard = first_facts_q.hard_port && second_facts_q.hard_port;
+
+  // Windows are aligned blocks, so two of them overlap exactly when their
+  // bases agree above the larger size. Base bit k is address bit k + 20.
+  always_comb begin
+    pair_size = (first_facts_q.size_log2 > second_facts_q.size_log2) ? first_facts_q.size_log2
+              : second_facts_q.size_log2;
+    if (pair_size >= 6'(AddrWidth)) begin
+      pair_mask = '0;
+    end else if (pair_size <= 6'd20) begin
+      pair_mask = '1;
+    end else begin
+      pair_mask = 20'hF_FFFF << (pair_size - 6'd20);
+    end
+    windows_meet = ((first_facts_q.base ^ second_facts_q.base) & pair_mask) == '0;
+  end
+
+  always_comb begin
+    fail_d      = fail_q;
+    soft_seen_d = soft_seen_q;
+
+    if (start) begin
+      fail_d                  = '0;
+      fail_d[CommitTimingRel] = timing_fail;
+      soft_seen_d             = 1'b0;
+    end
+
+    if (pair_valid_q && pair_self_q) begin
+      if (first_facts_q.hard_port) begin
+        if (first_facts_q.repeats) begin
+          fail_d[CommitOverlap] = 1'b1;
+        end
+        if (!first_facts_q.groups_ok) begin
+          fail_d[CommitBankGroups] = 1'b1;
+        end
+        if (!first_facts_q.rank_hard) begin
+          fail_d[CommitRoleMismatch] = 1'b1;
+        end
+      end
+      if (first_facts_q.soft_port) begin
+        soft_seen_d = 1'b1;
+      end
+    end
+
+    if (pair_valid_q && !pair_self_q && both_hard) begin
+      if (first_facts_q.rank == second_facts_q.rank
+          && (first_facts_q.banks & second_facts_q.banks) != '0) begin
+        fail_d[CommitOverlap] = 1'b1;
+      end
+      if (windows_meet) begin
+        fail_d[CommitOverlap] = 1'b1;
+      end
+    end
+
+    if (rank_valid_q) begin
+      if (rank_facts_q.budget_used && rank_facts_q.need > 17'(rank_facts_q.budget)) begin
+        fail_d[CommitPdBudget] = 1'b1;
+      end
+      if (soft_seen_q && (shadow_i.soft_map.rank_bits == 2'd3
+                          || (rank_facts_q.table_used && rank_facts_q.table_hard))) begin
+        fail_d[CommitRoleMismatch] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fail_q      <= '0;
+      soft_seen_q <= 1'b0;
+    end else begin
+      fail_q      <= fail_d;
+      soft_seen_q <= soft_seen_d;
+    end
+  end
+
+  // ===========================================================================
+  // Result, stop and status
+  // ===========================================================================
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      code_q <= CommitOk;
+      stop_q <= 1'b0;
+    end else begin
+      if (state_q == CommitDecide) begin
+        code_q <= first_fail;
+      end
+      if (state_q == CommitStop) begin
+        stop_q <= 1'b1;
+      end else if (state_q == CommitCopy) begin
+        stop_q <= 1'b0;
+      end
+    end
+  end
+
+  assign copy_o       = (state_q == CommitCopy);
+  assign stop_o       = stop_q;
+  assign busy_o       = (state_q != CommitIdle);
+  assign code_o       = busy_o ? CommitBusy : code_q;
+  assign commit_end_o = copy_o || (state_q == CommitDecide && first_fail != CommitOk);
+
+  // ===========================================================================
+  // Skip-init
+  // ===========================================================================
+  logic init_start;
+  logic dram_reset_n_q;
+
+  assign init_start = skip_init_i && !busy_o && !init_busy_q && !init_done_q && !walk_busy;
+  assign init_end_o = init_busy_q && !walk_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_busy_q    <= 1'b0;
+      init_done_q    <= 1'b0;
+      dram_reset_n_q <= 1'b0;
+    end else begin
+      if (init_start) begin
+        init_busy_q    <= 1'b1;
+        dram_reset_n_q <= 1'b1;
+      end else if (init_end_o) begin
+        init_busy_q <= 1'b0;
+        init_done_q <= 1'b1;
+      end
+    end
+  end
+
+  assign init_busy_o    = init_busy_q;
+  assign init_done_o    = init_done_q;
+  assign dram_reset_n_o = dram_reset_n_q;
+
+  // ===========================================================================
+  // Maintenance walker, one rank at a time in rank order
+  // ===========================================================================
+  logic  [NumRanks-1:0] walk_mask_q;
+  cmd_e                 walk_cmd_q;
+  rank_t                walk_rank_q;
+  logic                 walk_valid_q;
+  rank_t                walk_next;
+
+  // Precharge the ranks the old configuration may have left rows open in.
+  // Nothing can be open before the DRAM has been initialised.
+  assign walk_start = init_start || (state_q == CommitPreaStart && state_d == CommitPreaWait);
+  assign walk_mask  = init_start ? '1 : (rank_hard_i & {NumRanks{init_done_q}});
+  assign walk_cmd   = init_start ? CmdPdx : CmdPrea;
+  assign walk_busy  = (walk_mask_q != '0);
+
+  always_comb begin
+    walk_next = '0;
+    for (int r = NumRanks - 1; r >= 0; r--) begin
+      if (walk_mask_q[r]) begin
+        walk_next = rank_t'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      walk_mask_q  <= '0;
+      walk_cmd_q   <= CmdNop;
+      walk_rank_q  <= '0;
+      walk_valid_q <= 1'b0;
+    end else begin
+      if (walk_start) begin
+        walk_mask_q  <= walk_mask;
+        walk_cmd_q   <= walk_cmd;
+        walk_valid_q <= 1'b0;
+      end else if (walk_valid_q) begin
+        if (maint_ack_i[walk_rank_q]) begin
+          walk_valid_q             <= 1'b0;
+          walk_mask_q[walk_rank_q] <= 1'b0;
+        end
+      end else if (walk_busy) begin
+        walk_rank_q  <= walk_next;
+        walk_valid_q <= 1'b1;
+      end
+    end
+  end
+
+  logic [NumRanks-1:0] maint_valid;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      maint_valid[r]   = walk_valid_q && walk_rank_q == rank_t'(r);
+      maint_o[r]       = '0;
+      maint_o[r].cmd   = maint_valid[r] ? walk_cmd_q : CmdNop;
+      maint_o[r].valid = maint_valid[r];
+    end
+  end
+
+  assign hold_o = maint_valid;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  for (genvar r = 0; r < NumRanks; r++) begin : g_assert
+    `VD_ASSERT_HANDSHAKE(a_maint, maint_o[r].valid, maint_ack_i[r], maint_o[r].cmd, clk_i, rst_ni)
+    `VD_ASSERT(a_ack_when_asked, maint_ack_i[r] |-> maint_o[r].valid, clk_i, rst_ni)
+  end
+
+  `VD_ASSERT_ONEHOT0(a_one_rank_at_a_time, maint_valid, clk_i, rst_ni)
+  `VD_ASSERT(a_copy_while_stopped, copy_o |-> stop_q, clk_i, rst_ni)
+  `VD_ASSERT(a_stop_inside_commit, stop_q |-> busy_o, clk_i, rst_ni)
+  `VD_ASSERT(a_shadow_frozen, busy_o && $past(busy_o) |-> $stable(shadow_i), clk_i, rst_ni)
+  `VD_ASSERT(a_prea_only_when_drained, walk_start && !init_start |-> stop_q, clk_i, rst_ni)
+  `VD_ASSERT(a_walker_free_at_start, walk_start |-> !walk_busy, clk_i, rst_ni)
+  `VD_ASSERT(a_pdx_after_reset_release,
+             maint_o[0].valid && maint_o[0].cmd == CmdPdx |-> dram_reset_n_q, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_stop_known, stop_o, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_maint_known, maint_valid, clk_i, rst_ni)
+
+endmodule
