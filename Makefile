@@ -1,0 +1,107 @@
+# =============================================================================
+# Makefile : lint, elaboration, tests, bound, synthesis and layout
+# =============================================================================
+
+SHELL    := /bin/bash
+
+BUILD    ?= full
+TEST     ?=
+SEED     ?= 1
+TIMING   ?= tim/ddr4_3200.svh
+MAP      ?= map/h3s1.svh
+OUT      ?= build
+
+include tools/flow.mk
+include tools/synth.mk
+
+ifeq ($(BUILD),min)
+  RTL_F     := rtl/vd_ddrc_min.f
+  BUILD_DEF := +define+VD_BUILD_MIN
+else
+  RTL_F     := rtl/vd_ddrc.f
+  BUILD_DEF :=
+endif
+
+RUN_DIR   = $(OUT)/test/$(TEST)_$(BUILD)_$(SEED)
+UNIT      = $(patsubst unit_%,%,$(TEST))
+
+.PHONY: all lint elab test bound model mutants format help clean
+
+all: lint elab test
+
+help:
+	@echo "make lint | elab | test [TEST=name SEED=n BUILD=full|min] | bound [TIMING=.. MAP=..]"
+	@echo "make synth | pnr | model | mutants"
+
+# -----------------------------------------------------------------------------
+# Lint: Verilator and slang on each shipped build
+# -----------------------------------------------------------------------------
+lint:
+	@mkdir -p $(OUT)/lint
+	verilator --lint-only -Wall --top-module vd_ddrc rtl/lint/vd_waivers.vlt -F rtl/vd_ddrc.f
+	verilator --lint-only -Wall --top-module vd_ddrc rtl/lint/vd_waivers.vlt -F rtl/vd_ddrc_min.f
+	slang --quiet --top vd_ddrc -F rtl/vd_ddrc.f
+	slang --quiet --top vd_ddrc -F rtl/vd_ddrc_min.f
+
+# -----------------------------------------------------------------------------
+# Elaboration by synthesis lint
+# -----------------------------------------------------------------------------
+elab:
+	@mkdir -p $(OUT)/elab
+	$(ELAB) --top vd_ddrc +define+VD_NO_ASSERT -F rtl/vd_ddrc.f
+	$(ELAB) --top vd_ddrc +define+VD_NO_ASSERT -F rtl/vd_ddrc_min.f
+
+# -----------------------------------------------------------------------------
+# Tests: one named test, or the regression list
+# -----------------------------------------------------------------------------
+ifeq ($(TEST),)
+test:
+	bash dv/run_regression.sh dv/unit/regression.list dv/tests/regression.list
+else ifneq ($(filter unit_%,$(TEST)),)
+test:
+	@mkdir -p $(RUN_DIR)
+	cd $(RUN_DIR) && $(SIM) $(SIM_FLAGS) $(BUILD_DEF) -F $(CURDIR)/dv/unit/$(UNIT)/tb.f \
+	  $(SIM_TOP) tb_$(UNIT) $(SIM_SEED) $(SIM_PLUS)SEED=$(SEED) 2>&1 | tee sim.log; \
+	  exit $${PIPESTATUS[0]}
+else
+test:
+	@mkdir -p $(RUN_DIR)
+	cd $(RUN_DIR) && $(SIM) $(SIM_FLAGS) -F $(CURDIR)/$(RTL_F) -F $(CURDIR)/dv/tb/tb.f \
+	  $(SIM_TOP) tb_top $(SIM_SEED) $(SIM_PLUS)TEST=$(TEST) $(SIM_PLUS)SEED=$(SEED) \
+	  2>&1 | tee sim.log; exit $${PIPESTATUS[0]}
+endif
+
+# -----------------------------------------------------------------------------
+# Latency bound of every hard port
+# -----------------------------------------------------------------------------
+bound:
+	@mkdir -p $(OUT)/bound
+	cd $(OUT)/bound && $(SIM) $(SIM_FLAGS) -I$(CURDIR) -I$(CURDIR)/rtl/include \
+	  +define+VD_TIMING_FILE=\"$(TIMING)\" +define+VD_MAP_FILE=\"$(MAP)\" \
+	  -F $(CURDIR)/dv/model/bound.f $(SIM_TOP) vd_bound_main
+
+# -----------------------------------------------------------------------------
+# Source formatting with the team's flag set
+# -----------------------------------------------------------------------------
+format:
+	verible-verilog-format --flagfile=rtl/lint/vd_format.flags --inplace \
+	  $$(git ls-files 'rtl/*.sv' 'dv/*.sv')
+
+clean:
+	rm -rf $(OUT)
+
+# -----------------------------------------------------------------------------
+# Ordering models, outside CI
+# -----------------------------------------------------------------------------
+MODELS = vd_order_msgs vd_order_pool
+
+model:
+	@command -v rumur >/dev/null || { echo "rumur not installed (Debian package rumur)"; exit 1; }
+	@mkdir -p $(OUT)/model
+	@for m in $(MODELS); do \
+	  rumur --deadlock-detection stuck model/$$m.m -o $(OUT)/model/$$m.c || exit 1; \
+	  cc -O2 -mcx16 -o $(OUT)/model/$$m $(OUT)/model/$$m.c -lpthread || exit 1; \
+	  timeout 300 $(OUT)/model/$$m > $(OUT)/model/$$m.log 2>&1; \
+	  grep -q 'No error found' $(OUT)/model/$$m.log || { echo "$$m: FAILED, see $(OUT)/model/$$m.log"; exit 1; }; \
+	  echo "$$m: $$(grep 'states,' $(OUT)/model/$$m.log | sed 's/^[[:space:]]*//')"; \
+	done

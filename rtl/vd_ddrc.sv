@@ -1,0 +1,279 @@
+// =============================================================================
+// vd_ddrc.sv : DDR4 controller top level
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_ddrc
+  import vd_pkg::*;
+  import vd_axi_pkg::axi_req_t;
+  import vd_axi_pkg::axi_rsp_t;
+  import vd_dfi_pkg::dfi_out_t;
+  import vd_dfi_pkg::dfi_in_t;
+(
+  // Core clock domain
+  input  logic                          clk_i,
+  input  logic                          rst_ni,
+
+  // AXI4 host ports
+  input  axi_req_t [NumPorts-1:0]       axi_req_i,
+  output axi_rsp_t [NumPorts-1:0]       axi_rsp_o,
+
+  // APB4 register port
+  input  logic                          pclk_i,
+  input  logic                          presetn_i,
+  input  logic                          psel_i,
+  input  logic                          penable_i,
+  input  logic                          pwrite_i,
+  input  logic [15:0]                   paddr_i,
+  input  logic [31:0]                   pwdata_i,
+  input  logic [3:0]                    pstrb_i,
+  input  logic [2:0]                    pprot_i,
+  output logic                          pready_o,
+  output logic [31:0]                   prdata_o,
+  output logic                          pslverr_o,
+
+  // DFI 1:4
+  output dfi_out_t                      dfi_o,
+  input  dfi_in_t                       dfi_i,
+
+  // Interrupt and latency trace
+  output logic                          irq_o,
+  output logic [NumPorts-1:0]           trace_hard_start_o
+);
+
+  // ===========================================================================
+  // Reset
+  // ===========================================================================
+  logic rst_core_n;
+
+  vd_rst_sync u_rst_sync (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .rst_no(rst_core_n)
+  );
+
+  // ===========================================================================
+  // Registers
+  // ===========================================================================
+  vd_reg_pkg::cfg_t              cfg;
+  logic                          ports_stop;
+  logic                          drained;
+  maint_req_t [NumRanks-1:0]     csr_maint;
+  logic [NumRanks-1:0]           csr_hold;
+  logic [NumRanks-1:0]           maint_ack;
+  logic                          dram_reset_n;
+  decerr_log_t [NumPorts-1:0]    decerr_log;
+  ecc_log_t                      ecc_log;
+  logic                          rd_sync_loss;
+  lat_event_t                    lat_event;
+  issue_t                        cas_issue;
+  issue_t                        pa_issue;
+
+  vd_csr u_csr (
+    .pclk_i        (pclk_i),
+    .presetn_i     (presetn_i),
+    .psel_i        (psel_i),
+    .penable_i     (penable_i),
+    .pwrite_i      (pwrite_i),
+    .paddr_i       (paddr_i),
+    .pwdata_i      (pwdata_i),
+    .pstrb_i       (pstrb_i),
+    .pprot_i       (pprot_i),
+    .pready_o      (pready_o),
+    .prdata_o      (prdata_o),
+    .pslverr_o     (pslverr_o),
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .cfg_o         (cfg),
+    .stop_o        (ports_stop),
+    .drained_i     (drained),
+    .maint_o       (csr_maint),
+    .maint_ack_i   (maint_ack),
+    .hold_o        (csr_hold),
+    .dram_reset_n_o(dram_reset_n),
+    .decerr_i      (decerr_log),
+    .ecc_i         (ecc_log),
+    .rd_sync_loss_i(rd_sync_loss),
+    .lat_i         (lat_event),
+    .cas_issue_i   (cas_issue),
+    .irq_o         (irq_o)
+  );
+
+  // ===========================================================================
+  // Host ports and address maps
+  // ===========================================================================
+  line_req_t [NumPorts-1:0]      line;
+  logic [NumPorts-1:0]           line_valid;
+  logic [NumPorts-1:0]           line_ready;
+  line_rej_t [NumPorts-1:0]      line_rej;
+  logic [NumPorts-1:0]           port_idle;
+  dram_req_t [NumPorts-1:0]      dram_req;
+  logic [NumPorts-1:0]           dram_req_valid;
+  logic [NumPorts-1:0]           dram_req_ready;
+  logic [NumPorts-1:0]           hard_req_valid;
+  logic [NumPorts-1:0]           hard_req_ready;
+  wbuf_rd_t                      wbuf_rd;
+  wbuf_data_t [NumPorts-1:0]     wbuf_data;
+  rd_fill_t                      rd_fill;
+  wr_cpl_t [1:0]                 wr_cpl;
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    vd_axi_port #(
+      .PortId(p)
+    ) u_axi_port (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .axi_req_i   (axi_req_i[p]),
+      .axi_rsp_o   (axi_rsp_o[p]),
+      .enable_i    (cfg.port[p].enable),
+      .stop_i      (ports_stop),
+      .idle_o      (port_idle[p]),
+      .line_o      (line[p]),
+      .line_valid_o(line_valid[p]),
+      .line_ready_i(line_ready[p]),
+      .line_rej_i  (line_rej[p]),
+      .wbuf_rd_i   (wbuf_rd),
+      .wbuf_data_o (wbuf_data[p]),
+      .rd_fill_i   (rd_fill),
+      .wr_cpl_i    (wr_cpl)
+    );
+
+    vd_map #(
+      .PortId(p)
+    ) u_map (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_core_n),
+      .cfg_i       (cfg),
+      .line_i      (line[p]),
+      .line_valid_i(line_valid[p]),
+      .line_ready_o(line_ready[p]),
+      .req_o       (dram_req[p]),
+      .req_valid_o (dram_req_valid[p]),
+      .req_ready_i (dram_req_ready[p]),
+      .rej_o       (line_rej[p]),
+      .decerr_o    (decerr_log[p])
+    );
+
+    // Hard ports feed the hard front end. Soft ports wait for the soft
+    // scheduler, which is not in this build, so their lines stall here.
+    assign hard_req_valid[p] = dram_req_valid[p] && cfg.port[p].hard;
+    assign dram_req_ready[p] = hard_req_ready[p] && cfg.port[p].hard;
+  end
+
+  // ===========================================================================
+  // Hard front end
+  // ===========================================================================
+  cand_t [NumPorts-1:0]          hard_head;
+  rmw_done_t                     rmw_done;
+  logic [NumPorts-1:0]           hard_busy;
+
+  vd_hcmd u_hcmd (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_core_n),
+    .cfg_i        (cfg),
+    .req_i        (dram_req),
+    .req_valid_i  (hard_req_valid),
+    .req_ready_o  (hard_req_ready),
+    .head_o       (hard_head),
+    .cas_issue_i  (cas_issue),
+    .pa_issue_i   (pa_issue),
+    .rmw_done_i   (rmw_done),
+    .lat_o        (lat_event),
+    .start_o      (trace_hard_start_o),
+    .busy_o       (hard_busy)
+  );
+
+  // ===========================================================================
+  // Arbiter and timing state
+  // ===========================================================================
+  cand_t [NumRanks-1:0][1:0]     soft_cas;
+  cand_t [NumRanks-1:0][1:0]     soft_pa;
+  logic                          rd_block;
+
+  // No soft scheduler in this build
+  assign soft_cas = '0;
+  assign soft_pa  = '0;
+
+  vd_arb u_arb (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_core_n),
+    .cfg_i        (cfg),
+    .hard_i       (hard_head),
+    .soft_cas_i   (soft_cas),
+    .soft_pa_i    (soft_pa),
+    .maint_i      (csr_maint),
+    .hold_i       (csr_hold),
+    .maint_ack_o  (maint_ack),
+    .rd_block_i   (rd_block),
+    .cas_issue_o  (cas_issue),
+    .pa_issue_o   (pa_issue)
+  );
+
+  // ===========================================================================
+  // Data path
+  // ===========================================================================
+  vd_pkg::dfi_line_t             wr_line;
+  vd_pkg::dfi_line_t             rd_line;
+  logic                          dp_idle;
+
+  vd_dp u_dp (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .cfg_i         (cfg),
+    .cas_issue_i   (cas_issue),
+    .wbuf_rd_o     (wbuf_rd),
+    .wbuf_data_i   (wbuf_data),
+    .wr_line_o     (wr_line),
+    .rd_line_i     (rd_line),
+    .rd_sync_loss_i(rd_sync_loss),
+    .rd_fill_o     (rd_fill),
+    .wr_cpl_o      (wr_cpl),
+    .rmw_done_o    (rmw_done),
+    .ecc_log_o     (ecc_log),
+    .idle_o        (dp_idle)
+  );
+
+  // ===========================================================================
+  // DFI
+  // ===========================================================================
+  vd_dfi_pkg::dfi_ctl_t          dfi_ctl;
+
+  // Status, update, PHY master and low-power groups idle in this build
+  assign dfi_ctl = '{
+    init_start:       1'b0,
+    ctrlupd_req:      1'b0,
+    phyupd_ack:       1'b0,
+    phymstr_ack:      1'b0,
+    lp_ctrl_req:      1'b0,
+    lp_ctrl_wakeup:   4'd0,
+    dram_clk_disable: 1'b0
+  };
+
+  vd_dfi u_dfi (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .cfg_i         (cfg),
+    .cas_issue_i   (cas_issue),
+    .pa_issue_i    (pa_issue),
+    .wr_line_i     (wr_line),
+    .rd_line_o     (rd_line),
+    .rd_sync_loss_o(rd_sync_loss),
+    .rd_block_o    (rd_block),
+    .dram_reset_n_i(dram_reset_n),
+    .ctl_i         (dfi_ctl),
+    .dfi_o         (dfi_o),
+    .dfi_i         (dfi_i)
+  );
+
+  // ===========================================================================
+  // Quiesce
+  // ===========================================================================
+  assign drained = (&port_idle) && !(|hard_busy) && dp_idle;
+
+  `VD_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
+  `VD_ASSERT(a_hard_cas_on_hard_rank,
+             !(cas_issue.valid && cas_issue.src == SrcHard) || cfg.rank_hard[cas_issue.rank],
+             clk_i, rst_core_n)
+
+endmodule

@@ -1,0 +1,2 @@
++define+VD_BUILD_MIN
+-F vd_ddrc.f
