@@ -1,0 +1,554 @@
+// =============================================================================
+// ref_checker.sv : refresh, ZQ and update slot rules seen at the ports
+// =============================================================================
+
+module ref_checker
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+  import ref_tb_pkg::*;
+  import ref_fail_pkg::fail;
+(
+  input logic   clk_i,
+  input logic   rst_ni,
+  input longint cycle_i,
+  input cfg_t   cfg_i,
+
+  // Design outputs and the stub arbiter's decisions
+  input     maint_req_t [NumRanks-1:0] maint_i,
+  input     logic       [NumRanks-1:0] hold_i,
+  input     logic       [  NumRanks:0] slot_i,
+  input var decision_t                 decision_i,
+  input     logic       [NumRanks-1:0] down_i,
+  input     logic       [NumRanks-1:0] busy_i,
+
+  // DFI handshakes
+  input logic ctrlupd_req_i,
+  input logic ctrlupd_ack_i,
+  input logic phyupd_req_i,
+  input logic phyupd_ack_i,
+  input logic phymstr_req_i,
+  input logic phymstr_sel_i,
+  input logic phymstr_ack_i
+);
+
+  localparam int Upd = NumRanks;
+
+  // ===========================================================================
+  // Expected values
+  // ===========================================================================
+  longint window, frame, upd_len, exit_len, drain_len;
+  longint slot_len[NumRanks];
+
+  always_comb begin
+    window = longint'(window_cycles(cfg_i));
+    frame  = longint'(frame_cycles(cfg_i));
+    for (int r = 0; r < NumRanks; r++) slot_len[r] = longint'(slot_cycles(cfg_i, r));
+    upd_len   = longint'(update_cycles(cfg_i));
+    exit_len  = longint'(exit_cycles(cfg_i));
+    drain_len = longint'(drain_cycles(cfg_i));
+  end
+
+  function automatic int zq_every();
+    return (cfg_i.refresh.zq_interval == 0) ? 1 : int'(cfg_i.refresh.zq_interval);
+  endfunction
+
+  // Busy time of a command on its rank, nCK
+  function automatic longint busy_nck(input cmd_e cmd);
+    unique case (cmd)
+      CmdRef:  return longint'(cfg_i.timing.rfc);
+      CmdZqcs: return longint'(cfg_i.timing.zqcs);
+      default: return longint'(cfg_i.timing.rp);
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  bit                                      anchored;
+  longint                                  anchor;
+
+  // Refresh slots
+  bit                                      ref_open       [NumRanks];
+  longint                                  ref_start      [NumRanks];
+  bit                                      ref_hard       [NumRanks];
+  bit                                      ref_down       [NumRanks];
+  int                                      ref_count      [NumRanks];
+  bit                                      zq_expect      [NumRanks];
+  bit                                      got_prea       [NumRanks];
+  bit                                      got_ref        [NumRanks];
+  bit                                      got_zq         [NumRanks];
+  longint                                  busy_until     [NumRanks];
+  bit                                      hold_dropped   [NumRanks];
+  bit                                      hard_seen      [NumRanks];
+  longint                                  hard_last      [NumRanks];
+
+  // Soft credit: refreshes owed, and whether the count still follows the
+  // design after a rank was down
+  int                                      owed           [NumRanks];
+  bit                                      owed_exact     [NumRanks];
+
+  // Update slot
+  bit                                      upd_open;
+  bit                                      upd_seen;
+  longint                                  upd_start;
+  longint                                  upd_last;
+  longint                                  upd_end;
+  bit                                      upd_prea       [NumRanks];
+  bit                                      upd_sre        [NumRanks];
+  bit                                      upd_srx        [NumRanks];
+  longint                                  upd_srx_nck    [NumRanks];
+  bit                                      upd_down;
+  bit                                      upd_sr;
+  bit                                      upd_granted;
+  bit                                      upd_ctrl;
+  longint                                  forced_at;
+  longint                                  forced_room;
+  longint                                  upd_withdrawn;
+
+  // Handshake history
+  logic       [         2:0]               grant_q;
+  logic       [         1:0]               ctrlupd_ack_h;
+  logic       [         1:0]               phyupd_req_h;
+  logic       [         1:0]               phymstr_req_h;
+  logic       [         1:0]               phymstr_sel_h;
+  logic       [         1:0][NumRanks-1:0] busy_h;
+  logic       [  NumRanks:0]               slot_q;
+  logic       [NumRanks-1:0]               hold_q;
+  maint_req_t [NumRanks-1:0]               maint_q;
+  logic       [NumRanks-1:0]               acked_q;
+  longint                                  last_decision;
+  longint                                  withdraw_at    [NumRanks];
+  longint                                  phyupd_asked;
+  longint                                  phymstr_asked;
+  bit                                      down_since_ask;
+
+  // Counts for the summary and for coverage of the run
+  int hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals;
+  int ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops;
+  int soft_postponed, soft_pulled;
+
+  // ===========================================================================
+  // Per cycle
+  // ===========================================================================
+  task automatic on_decision(input longint c);
+    int   r;
+    cmd_e cmd;
+    r             = decision_i.rank;
+    cmd           = decision_i.cmd;
+    last_decision = c;
+    if (grant_q != '0 || ctrlupd_req_i || phyupd_ack_i || phymstr_ack_i) begin
+      fail($sformatf("%s of rank %0d decided during an update handshake", cmd.name(), r));
+    end
+    if (!hold_i[r]) fail($sformatf("%s of rank %0d decided without its hold", cmd.name(), r));
+
+    if (slot_i[r]) begin
+      unique case (cmd)
+        CmdPrea: if (got_prea[r]) fail($sformatf("second PREA in a slot of rank %0d", r));
+        CmdRef: begin
+          if (!got_prea[r] || got_ref[r]) fail($sformatf("REF of rank %0d out of order", r));
+          refs++;
+          if (!ref_hard[r]) owed[r]--;
+        end
+        CmdZqcs: begin
+          if (!got_ref[r] || got_zq[r]) fail($sformatf("ZQCS of rank %0d out of order", r));
+          if (!zq_expect[r]) fail($sformatf("ZQCS of rank %0d off its interval", r));
+          zqs++;
+        end
+        default: fail($sformatf("%s in a refresh slot of rank %0d", cmd.name(), r));
+      endcase
+      got_prea[r] |= (cmd == CmdPrea);
+      got_ref[r] |= (cmd == CmdRef);
+      got_zq[r] |= (cmd == CmdZqcs);
+      busy_until[r] = decision_i.nck + busy_nck(cmd);
+    end else if (slot_i[Upd]) begin
+      unique case (cmd)
+        CmdPrea: if (upd_prea[r]) fail($sformatf("second PREA of rank %0d in an update slot", r));
+        CmdSre:  if (!upd_prea[r] || upd_sre[r]) fail($sformatf("SRE of rank %0d out of order", r));
+        CmdSrx:  if (!upd_sre[r] || upd_srx[r]) fail($sformatf("SRX of rank %0d out of order", r));
+        default: fail($sformatf("%s in an update slot", cmd.name()));
+      endcase
+      upd_prea[r] |= (cmd == CmdPrea);
+      upd_sre[r] |= (cmd == CmdSre);
+      if (cmd == CmdSrx) begin
+        upd_srx[r]     = 1'b1;
+        upd_srx_nck[r] = decision_i.nck;
+      end
+    end else begin
+      fail($sformatf("%s of rank %0d decided outside every slot", cmd.name(), r));
+    end
+  endtask
+
+  // Soft dues at the start of each rank's own window
+  task automatic on_due(input longint c);
+    longint offset;
+    int     w;
+    if (!anchored || !cfg_i.refresh.ref_en) return;
+    offset = (c - anchor + window) % frame;
+    if (offset % window != 0) return;
+    w = int'(offset / window);
+    if (w % 2 != 0 || cfg_i.rank_hard[w/2]) return;
+    owed[w/2]++;
+    if (owed_exact[w/2] && owed[w/2] > 8)
+      fail($sformatf("rank %0d owes %0d refreshes", w / 2, owed[w/2]));
+  endtask
+
+  task automatic on_ref_start(input longint c, input int r);
+    ref_open[r]  = 1'b1;
+    ref_start[r] = c;
+    ref_hard[r]  = cfg_i.rank_hard[r];
+    ref_down[r]  = down_i[r];
+    ref_count[r]++;
+    zq_expect[r]    = cfg_i.refresh.zq_en && (ref_count[r] % zq_every() == 0);
+    got_prea[r]     = 1'b0;
+    got_ref[r]      = 1'b0;
+    got_zq[r]       = 1'b0;
+    hold_dropped[r] = 1'b0;
+    if (!hold_i[r]) fail($sformatf("slot of rank %0d starts without its hold", r));
+
+    if (ref_hard[r]) begin
+      hard_slots++;
+      if (hard_seen[r] && c - hard_last[r] != frame) begin
+        fail($sformatf(
+             "hard slots of rank %0d %0d cycles apart, frame %0d", r, c - hard_last[r], frame));
+      end
+      if (anchored && ((c - anchor - longint'(2 * r - 1) * window) % frame) != 0) begin
+        fail($sformatf("hard slot of rank %0d off its window", r));
+      end
+      hard_seen[r] = 1'b1;
+      hard_last[r] = c;
+    end else begin
+      soft_slots++;
+      if (anchored) begin
+        longint offset;
+        int     w;
+        offset = (c - anchor + window) % frame;
+        w      = int'(offset / window);
+        if (offset % window != 0 || w == 1 || (w % 2 == 0 && cfg_i.rank_hard[w/2])) begin
+          fail($sformatf("soft slot of rank %0d outside a free window", r));
+        end
+      end
+      if (owed_exact[r]) begin
+        if (owed[r] <= -8) fail($sformatf("rank %0d pulls in a ninth refresh", r));
+        if (busy_h[1][r] && owed[r] < 8) begin
+          fail($sformatf("busy rank %0d refreshed while owing only %0d", r, owed[r]));
+        end
+      end
+      if (owed[r] <= 0) soft_pulled++;
+      if (owed[r] > 1) soft_postponed++;
+    end
+  endtask
+
+  task automatic on_ref_end(input longint c, input int r);
+    ref_open[r] = 1'b0;
+    if (maint_q[r].valid)
+      fail($sformatf("request of rank %0d still out in its last slot cycle", r));
+    if (c - ref_start[r] != slot_len[r]) begin
+      fail($sformatf(
+           "slot of rank %0d lasted %0d cycles, expected %0d", r, c - ref_start[r], slot_len[r]));
+    end
+    if (!ref_down[r]) begin
+      if (!got_prea[r] || !got_ref[r]) fail($sformatf("slot of rank %0d without PREA and REF", r));
+      if (got_zq[r] != zq_expect[r])
+        fail($sformatf("slot of rank %0d: ZQCS %0d, expected %0d", r, got_zq[r], zq_expect[r]));
+      if (ref_hard[r] && busy_until[r] > 4 * c) begin
+        fail($sformatf(
+             "hard slot of rank %0d ends %0d nCK before its REF or ZQCS completes",
+             r,
+             busy_until[r] - 4 * c
+             ));
+      end
+    end
+  endtask
+
+  task automatic on_upd_start(input longint c);
+    upd_open      = 1'b1;
+    upd_start     = c;
+    upd_down      = (down_i != '0);
+    upd_sr        = 1'b0;
+    upd_granted   = 1'b0;
+    upd_ctrl      = 1'b0;
+    forced_at     = -1;
+    upd_withdrawn = -1;
+    upd_slots++;
+    for (int r = 0; r < NumRanks; r++) begin
+      upd_prea[r] = 1'b0;
+      upd_sre[r]  = 1'b0;
+      upd_srx[r]  = 1'b0;
+    end
+    if (!anchored) begin
+      // Window 0 came first, with the due of rank 0
+      anchored = 1'b1;
+      anchor   = c;
+      if (cfg_i.refresh.ref_en && !cfg_i.rank_hard[0]) owed[0]++;
+    end else if (c - upd_last != frame) begin
+      fail($sformatf("update slots %0d cycles apart, frame %0d", c - upd_last, frame));
+    end
+    upd_seen = 1'b1;
+    upd_last = c;
+  endtask
+
+  task automatic on_upd_end(input longint c);
+    upd_open = 1'b0;
+    upd_end  = c;
+    if (maint_q != '0) fail("request still out in the last update slot cycle");
+    if (c - upd_start > upd_len)
+      fail($sformatf("update slot lasted %0d cycles, at most %0d", c - upd_start, upd_len));
+    for (int r = 0; r < NumRanks; r++) begin
+      if (upd_sre[r] && !upd_srx[r]) fail($sformatf("rank %0d left in self-refresh", r));
+      if (upd_srx[r] && upd_srx_nck[r] + longint'(cfg_i.timing.xs) > 4 * c) begin
+        fail($sformatf("update slot ends inside tXS of rank %0d", r));
+      end
+    end
+    if (forced_at >= 0 && c - forced_at > longint'(TailCycles) + forced_room) begin
+      fail($sformatf("handshake cut %0d cycles before the slot end", c - forced_at));
+    end
+    if (upd_withdrawn >= 0 && !upd_down && c - upd_withdrawn > longint'(TailCycles) + exit_len + 2) begin
+      fail("update slot request withdrawn early");
+    end
+    if (!upd_granted && !upd_down && upd_len > drain_len + 4 && !upd_ctrl) begin
+      fail("update slot without a controller update");
+    end
+  endtask
+
+  // Rise and fall of the three handshakes
+  task automatic on_grants(input longint c);
+    logic [2:0] grant;
+    grant = {phymstr_ack_i, phyupd_ack_i, ctrlupd_req_i};
+    if (grant != '0 && !slot_i[Upd]) fail("update handshake outside the update slot");
+    if (!$onehot0(grant)) fail("two update handshakes at once");
+
+    for (int g = 0; g < 3; g++) begin
+      if (grant[g] && !grant_q[g]) begin
+        int data;
+        data = imax(
+            int'(cfg_i.dfi.tphy_wrlat) + int'(cfg_i.dfi.tphy_wrdata),
+            int'(cfg_i.dfi.trddata_en) + int'(cfg_i.dfi.tphy_rdlat)
+        );
+        // A CAS decided in the cycle before the hold is on the DFI in phase
+        // 3 of cycle start + 2, and its burst must end before the handshake
+        // reaches the DFI a cycle after it is driven.
+        if (4 * (c + 1) < 4 * (upd_start + longint'(CmdDelay) - 1) + longint'(data) + 8) begin
+          fail($sformatf(
+               "update handshake %0d cycles into the slot, data still in flight", c - upd_start));
+        end
+        if (c - last_decision < longint'(CmdDelay))
+          fail("handshake before the last command reached the DFI");
+        for (int r = 0; r < NumRanks; r++) begin
+          if (maint_i[r].valid) fail("handshake while a maintenance request is out");
+        end
+      end
+    end
+
+    // Controller update
+    if (ctrlupd_req_i && !grant_q[0]) begin
+      if (upd_ctrl) fail("second controller update in one slot");
+      upd_ctrl = 1'b1;
+      ctrl_grants++;
+    end
+    if (!ctrlupd_req_i && grant_q[0] && ctrlupd_ack_h[1]) begin
+      forced_at   = c;
+      forced_room = 0;
+      forced_drops++;
+    end
+
+    // PHY update
+    if (phyupd_ack_i && !grant_q[1]) begin
+      if (c - phyupd_asked > 3 * frame)
+        fail($sformatf("phyupd waited %0d cycles", c - phyupd_asked));
+      upd_granted = 1'b1;
+      phy_grants++;
+    end
+    if (!phyupd_ack_i && grant_q[1] && phyupd_req_h[1]) begin
+      forced_at   = c;
+      forced_room = 0;
+      forced_drops++;
+    end
+
+    // An acknowledge follows the request down two cycles later
+    if (phyupd_ack_i && !phyupd_req_h[1]) fail("phyupd_ack held after the request dropped");
+    if (phymstr_ack_i && !phymstr_req_h[1]) fail("phymstr_ack held after the request dropped");
+
+    // PHY master
+    if (phymstr_ack_i && !grant_q[2]) begin
+      if (!down_since_ask && c - phymstr_asked > 3 * frame) begin
+        fail($sformatf("phymstr waited %0d cycles", c - phymstr_asked));
+      end
+      upd_sr = phymstr_sel_h[1];
+      if (upd_sr && !SelfRefresh) fail("phymstr_ack for self-refresh in a build without it");
+      for (int r = 0; r < NumRanks; r++) begin
+        if (!upd_prea[r]) fail($sformatf("phymstr_ack before the PREA of rank %0d", r));
+        if (upd_sr && !upd_sre[r]) fail($sformatf("phymstr_ack before the SRE of rank %0d", r));
+      end
+      upd_granted = 1'b1;
+      master_grants++;
+      if (upd_sr) master_sr_grants++;
+    end
+    if (!phymstr_ack_i && grant_q[2] && phymstr_req_h[1]) begin
+      forced_at   = c;
+      forced_room = upd_sr ? exit_len : 0;
+      forced_drops++;
+    end
+  endtask
+
+  // A request stays until the cycle of its ack, and is withdrawn only at the
+  // end of its slot
+  task automatic on_requests(input longint c);
+    for (int r = 0; r < NumRanks; r++) begin
+      bit acked;
+      acked = decision_i.valid && decision_i.rank == r;
+      if (withdraw_at[r] == c - 1 && slot_i[r]) begin
+        fail($sformatf("request of rank %0d withdrawn before the last slot cycle", r));
+      end
+      if (maint_i[r].valid && !hold_i[r])
+        fail($sformatf("request of rank %0d without its hold", r));
+      if (maint_i[r].valid && !slot_i[r] && !slot_i[Upd]) begin
+        fail($sformatf("request of rank %0d outside a slot", r));
+      end
+      if (acked && !maint_q[r].valid) fail($sformatf("rank %0d decided without a request", r));
+      if (maint_q[r].valid && !acked_q[r]) begin
+        if (!maint_i[r].valid) begin
+          withdrawals++;
+          if (slot_i[r]) withdraw_at[r] = c;
+          else if (!down_i[r] && upd_withdrawn < 0) upd_withdrawn = c;
+        end else if (maint_i[r].cmd != maint_q[r].cmd) begin
+          fail($sformatf("request of rank %0d changed before its ack", r));
+        end
+      end
+    end
+  endtask
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchored       = 1'b0;
+      upd_open       = 1'b0;
+      upd_seen       = 1'b0;
+      upd_end        = 0;
+      grant_q        = '0;
+      ctrlupd_ack_h  = '0;
+      phyupd_req_h   = '0;
+      phymstr_req_h  = '0;
+      phymstr_sel_h  = '0;
+      busy_h         = '0;
+      slot_q         = '0;
+      hold_q         = '0;
+      maint_q        = '0;
+      acked_q        = '0;
+      last_decision  = -100;
+      phyupd_asked   = 0;
+      phymstr_asked  = 0;
+      down_since_ask = 1'b0;
+      for (int r = 0; r < NumRanks; r++) begin
+        ref_open[r]    = 1'b0;
+        ref_count[r]   = 0;
+        hard_seen[r]   = 1'b0;
+        owed[r]        = 0;
+        owed_exact[r]  = 1'b1;
+        withdraw_at[r] = -10;
+      end
+      {hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals}              = '0;
+      {ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops} = '0;
+      {soft_postponed, soft_pulled}                                            = '0;
+    end else begin
+      longint c;
+      c = cycle_i;
+
+      if (!$onehot0(slot_i)) fail($sformatf("slots overlap: %b", slot_i));
+      for (int r = 0; r < NumRanks; r++) begin
+        if (down_i[r]) owed_exact[r] = 1'b0;
+        if (ref_open[r] && down_i[r]) ref_down[r] = 1'b1;
+      end
+      if (upd_open && down_i != '0) upd_down = 1'b1;
+      if (phyupd_req_i && !phyupd_req_h[0]) phyupd_asked = c;
+      if (phymstr_req_i && !phymstr_req_h[0]) begin
+        phymstr_asked  = c;
+        down_since_ask = 1'b0;
+      end
+      if (down_i != '0) down_since_ask = 1'b1;
+
+      // Slot edges, dues first so that a soft slot sees its own due
+      on_due(c);
+      if (slot_i[Upd] && !slot_q[Upd]) on_upd_start(c);
+      if (!slot_i[Upd] && slot_q[Upd]) on_upd_end(c);
+      for (int r = 0; r < NumRanks; r++) begin
+        if (slot_i[r] && !slot_q[r]) on_ref_start(c, r);
+        if (!slot_i[r] && slot_q[r]) on_ref_end(c, r);
+      end
+
+      // Holds
+      if (slot_i[Upd] && hold_i != '1) fail("update slot without every rank held");
+      for (int r = 0; r < NumRanks; r++) begin
+        if (hold_i[r] && !slot_i[r] && !slot_i[Upd])
+          fail($sformatf("rank %0d held outside a slot", r));
+        if (slot_i[r] && ref_hard[r] && !hold_i[r])
+          fail($sformatf("hard rank %0d released inside its slot", r));
+        if (slot_i[r] && !hold_i[r]) hold_dropped[r] = 1'b1;
+        if (slot_i[r] && hold_i[r] && hold_dropped[r])
+          fail($sformatf("hold of rank %0d rises again in its slot", r));
+        if (slot_i[r] && !ref_hard[r] && !hold_i[r] && hold_q[r] && !ref_down[r] &&
+            !(got_ref[r] && (got_zq[r] || !zq_expect[r]))) begin
+          fail($sformatf("soft rank %0d released before its REF", r));
+        end
+      end
+
+      // Soft credit bounds
+      for (int r = 0; r < NumRanks; r++) begin
+        if (owed_exact[r] && owed[r] < -8)
+          fail($sformatf("rank %0d is %0d refreshes ahead", r, -owed[r]));
+      end
+
+      // Anchored frame: nothing may go missing
+      if (upd_seen && upd_len > 0 && c > upd_last + frame) begin
+        fail("update slot missing from a frame");
+        upd_last = c;
+      end
+      for (int r = 0; r < NumRanks; r++) begin
+        if (hard_seen[r] && cfg_i.refresh.ref_en && c > hard_last[r] + frame) begin
+          fail($sformatf("hard slot of rank %0d missing from a frame", r));
+          hard_last[r] = c;
+        end
+      end
+
+      // Commands after the slot reach the DFI CmdDelay cycles after it
+      if (upd_seen && !slot_i[Upd] && c >= upd_end + longint'(CmdDelay) - 1 && ctrlupd_ack_i) begin
+        fail("ranks released while the PHY still acknowledges the controller update");
+      end
+
+      on_requests(c);
+      if (decision_i.valid) on_decision(c);
+      on_grants(c);
+
+      grant_q       = {phymstr_ack_i, phyupd_ack_i, ctrlupd_req_i};
+      ctrlupd_ack_h = {ctrlupd_ack_h[0], ctrlupd_ack_i};
+      phyupd_req_h  = {phyupd_req_h[0], phyupd_req_i};
+      phymstr_req_h = {phymstr_req_h[0], phymstr_req_i};
+      phymstr_sel_h = {phymstr_sel_h[0], phymstr_sel_i};
+      busy_h        = {busy_h[0], busy_i};
+      slot_q        = slot_i;
+      hold_q        = hold_i;
+      maint_q       = maint_i;
+      for (int r = 0; r < NumRanks; r++) acked_q[r] = decision_i.valid && decision_i.rank == r;
+    end
+  end
+
+  // ===========================================================================
+  // Queries of the test phases
+  // ===========================================================================
+  function automatic int owed_of(input int r);
+    return owed[r];
+  endfunction
+
+  function automatic bit owed_known(input int r);
+    return owed_exact[r];
+  endfunction
+
+  function automatic void summary();
+    $display(
+        "tb_ref: hard slots %0d, soft slots %0d (%0d postponed, %0d pulled in), REF %0d, ZQCS %0d",
+        hard_slots, soft_slots, soft_postponed, soft_pulled, refs, zqs);
+    $display(
+        "tb_ref: update slots %0d, ctrlupd %0d, phyupd %0d, phymstr %0d (%0d self-refresh), cut %0d, withdrawn %0d",
+        upd_slots, ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops,
+        withdrawals);
+  endfunction
+
+endmodule

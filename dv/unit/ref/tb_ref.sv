@@ -1,0 +1,354 @@
+// =============================================================================
+// tb_ref.sv : unit testbench of refresh, ZQ and update slots
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_ref;
+
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+  import vd_dfi_pkg::*;
+  import ref_tb_pkg::*;
+  import ref_fail_pkg::fail;
+
+  localparam longint WatchdogCycles = 2_000_000;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  cfg_t                      cfg;
+  maint_req_t [NumRanks-1:0] maint;
+  logic       [NumRanks-1:0] maint_ack;
+  logic       [NumRanks-1:0] hold;
+  logic       [NumRanks-1:0] soft_busy;
+  dfi_in_t                   dfi_in;
+  logic                      ctrlupd_req;
+  logic                      phyupd_ack;
+  logic                      phymstr_ack;
+  logic       [  NumRanks:0] slot;
+  logic                      idle;
+
+  vd_ref u_dut (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .maint_o      (maint),
+    .maint_ack_i  (maint_ack),
+    .hold_o       (hold),
+    .soft_busy_i  (soft_busy),
+    .dfi_i        (dfi_in),
+    .ctrlupd_req_o(ctrlupd_req),
+    .phyupd_ack_o (phyupd_ack),
+    .phymstr_ack_o(phymstr_ack),
+    .slot_o       (slot),
+    .idle_o       (idle)
+  );
+
+  // ===========================================================================
+  // Arbiter, PHY and checker
+  // ===========================================================================
+  logic      [NumRanks-1:0] down;
+  int                       late_pct;
+  decision_t                decision;
+  bit update_on, master_on;
+  int gap_max, timeout;
+  bit phy_busy;
+  int phy_requests, phy_timeouts;
+
+  ref_arb_stub u_arb (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cfg_i      (cfg),
+    .maint_i    (maint),
+    .hold_i     (hold),
+    .down_i     (down),
+    .update_i   (slot[NumRanks]),
+    .late_pct_i (late_pct),
+    .cycle_i    (cycle),
+    .maint_ack_o(maint_ack),
+    .decision_o (decision)
+  );
+
+  ref_phy_stub u_phy (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cycle_i      (cycle),
+    .update_on_i  (update_on),
+    .master_on_i  (master_on),
+    .gap_max_i    (gap_max),
+    .timeout_i    (timeout),
+    .ctrlupd_req_i(ctrlupd_req),
+    .phyupd_ack_i (phyupd_ack),
+    .phymstr_ack_i(phymstr_ack),
+    .dfi_o        (dfi_in),
+    .busy_o       (phy_busy),
+    .requests_o   (phy_requests),
+    .timeouts_o   (phy_timeouts)
+  );
+
+  ref_checker u_check (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cycle_i      (cycle),
+    .cfg_i        (cfg),
+    .maint_i      (maint),
+    .hold_i       (hold),
+    .slot_i       (slot),
+    .decision_i   (decision),
+    .down_i       (down),
+    .busy_i       (soft_busy),
+    .ctrlupd_req_i(ctrlupd_req),
+    .ctrlupd_ack_i(dfi_in.ctrlupd_ack),
+    .phyupd_req_i (dfi_in.phyupd_req),
+    .phyupd_ack_i (phyupd_ack),
+    .phymstr_req_i(dfi_in.phymstr_req),
+    .phymstr_sel_i(dfi_in.phymstr_state_sel),
+    .phymstr_ack_i(phymstr_ack)
+  );
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_ref: watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  // Small random timing sets keep tREFI short. The window is sized for the
+  // refresh slot and for an update slot with a self-refresh PHY master.
+  function automatic cfg_t random_cfg();
+    cfg_t    c;
+    timing_t t;
+    int close, window, update_min;
+
+    c = '0;
+    t = '0;
+    t.cl = 8'($urandom_range(12, 22));
+    t.cwl = 8'($urandom_range(9, 20));
+    t.ras = 8'($urandom_range(16, 52));
+    t.rtp = 8'($urandom_range(4, 12));
+    t.wr = 8'($urandom_range(8, 24));
+    t.rp = 8'($urandom_range(0, 3) == 0 ? $urandom_range(4, 7) : $urandom_range(8, 22));
+    t.rfc = 10'($urandom_range(0, 7) == 0 ? $urandom_range(4, 7) : $urandom_range(16, 140));
+    t.zqcs = 8'($urandom_range(16, 64));
+    t.xs = 11'(int'(t.rfc) + $urandom_range(8, 16));
+    t.ckesr = 8'($urandom_range(4, 10));
+    t.cke = 8'($urandom_range(3, 8));
+    t.xp = 8'($urandom_range(4, 10));
+    c.timing = t;
+
+    c.dfi.tphy_wrlat = 6'(int'(t.cwl) - 2);
+    c.dfi.tphy_wrdata = 4'($urandom_range(1, 4));
+    c.dfi.trddata_en = 6'(int'(t.cl) - 2);
+    c.dfi.tphy_rdlat = 7'($urandom_range(4, 20));
+
+    c.rank_hard = NumRanks'($urandom);
+    c.refresh.ref_en = 1'b1;
+    c.refresh.zq_en = ($urandom_range(3) != 0);
+    c.refresh.zq_interval = 8'($urandom_range(0, 4));
+    c.pwr.pd_en = NumRanks'($urandom);
+    c.pwr.lp_en = 1'($urandom_range(1));
+    c.pwr.lp_wakeup_cycles = 8'($urandom_range(0, 20));
+
+    close = close_nck(t);
+    update_min = drain_cycles(c) + ceil4(close + PaWait) + ceil4(imax(t.rp, 8) + PaWait) + 16 + 24 +
+        exit_cycles(c) + TailCycles + 4;
+    window = imax(ceil4(slot_nck(c)) + wake_cycles(c) + 1, update_min) + $urandom_range(0, 30);
+    t.refi = 16'(32 * window + $urandom_range(0, 31));
+    c.timing = t;
+    c.refresh.upd_slot = 10'($urandom_range(3) == 0 ? window : $urandom_range(update_min, window));
+    return c;
+  endfunction
+
+  // ===========================================================================
+  // Test phases
+  // ===========================================================================
+  int unsigned seed;
+  int          frame;
+  bit          sre_refused;
+
+  task automatic run_frames(input int frames);
+    repeat (frames * frame) @(posedge clk);
+  endtask
+
+  // Soft busy inputs, random ones change every few hundred cycles
+  typedef enum int {
+    BusyNone,
+    BusyAll,
+    BusyRandom
+  } busy_e;
+
+  busy_e busy_mode;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      soft_busy <= '0;
+    end else begin
+      unique case (busy_mode)
+        BusyAll:    soft_busy <= '1;
+        BusyRandom: if ($urandom_range(199) == 0) soft_busy <= NumRanks'($urandom);
+        default:    soft_busy <= '0;
+      endcase
+    end
+  end
+
+  task automatic check_owed(input string phase, input int low, input int high);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!cfg.rank_hard[r] && u_check.owed_known(
+              r
+          ) && (u_check.owed_of(
+              r
+          ) < low || u_check.owed_of(
+              r
+          ) > high)) begin
+        fail($sformatf(
+             "%s: rank %0d owes %0d refreshes, expected %0d to %0d",
+             phase,
+             r,
+             u_check.owed_of(
+                 r
+             ),
+             low,
+             high
+             ));
+      end
+    end
+  endtask
+
+  task automatic wait_phy_idle();
+    int waited = 0;
+    while (phy_busy && waited < 16 * frame) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (phy_busy) fail("PHY request still open after sixteen frames");
+  endtask
+
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg         = random_cfg();
+    frame       = frame_cycles(cfg);
+    rst_n       = 1'b0;
+    down        = '0;
+    busy_mode   = BusyNone;
+    sre_refused = 1'b0;
+    late_pct    = 40;
+    update_on   = 1'b1;
+    master_on   = 1'b1;
+    gap_max     = 2 * frame;
+    timeout     = SelfRefresh ? 12 * frame : 3 * frame;
+
+    $display(
+        "tb_ref: seed %0d, hard ranks %b, ZQ %0d every %0d, window %0d, slot %0d, update %0d, drain %0d",
+        seed, cfg.rank_hard, cfg.refresh.zq_en, cfg.refresh.zq_interval, window_cycles(cfg),
+        slot_cycles(cfg, 0), update_cycles(cfg), drain_cycles(cfg));
+    $display("tb_ref: power-down ranks %b, wake %0d cycles", cfg.pwr.pd_en, wake_cycles(cfg));
+    $display("tb_ref: tRAS %0d tRTP %0d CWL %0d tWR %0d tRP %0d tRFC %0d tZQCS %0d tXS %0d",
+             cfg.timing.ras, cfg.timing.rtp, cfg.timing.cwl, cfg.timing.wr, cfg.timing.rp,
+             cfg.timing.rfc, cfg.timing.zqcs, cfg.timing.xs);
+
+    repeat (5) @(posedge clk);
+    rst_n     = 1'b1;
+
+    // Random busy inputs and PHY requests
+    busy_mode = BusyRandom;
+    run_frames(8);
+
+    // Every soft rank busy: refreshes postponed up to eight
+    busy_mode = BusyAll;
+    late_pct  = 70;
+    run_frames(20);
+    check_owed("busy", 7, 8);
+
+    // Every soft rank idle: refreshes pulled in up to eight
+    busy_mode = BusyNone;
+    late_pct  = 40;
+    run_frames(26);
+    check_owed("idle", -8, -8);
+
+    // A rank that stops answering between its PREA and its SRE. The other
+    // ranks must leave self-refresh again before the slot ends.
+    if (SelfRefresh) begin
+      automatic int waited = 0;
+      while (!(maint[0].valid && maint[0].cmd == CmdSre) && waited < 16 * frame) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (waited < 16 * frame) begin
+        down[$urandom_range(NumRanks-1)] = 1'b1;
+        run_frames(2);
+        down        = '0;
+        sre_refused = 1'b1;
+      end
+    end
+
+    // Ranks that stop answering at random times, as with CKE low. Slots must
+    // still end on time, and a PHY master waits until every rank answers.
+    busy_mode = BusyRandom;
+    for (int k = 0; k < 6; k++) begin
+      repeat ($urandom_range(frame / 2, frame)) @(posedge clk);
+      down                             = '0;
+      down[$urandom_range(NumRanks-1)] = 1'b1;
+      if ($urandom_range(1) != 0) down[$urandom_range(NumRanks-1)] = 1'b1;
+    end
+    down = '0;
+    run_frames(6);
+
+    // Drain the PHY and finish
+    update_on = 1'b0;
+    master_on = 1'b0;
+    wait_phy_idle();
+    run_frames(2);
+
+    u_check.summary();
+    $display("tb_ref: PHY requests %0d, given up %0d", phy_requests, phy_timeouts);
+
+    // Every part of the run must have happened
+    if (u_check.upd_slots < 60) fail("too few update slots");
+    if (u_check.ctrl_grants == 0) fail("no controller update");
+    if (u_check.phy_grants == 0) fail("no PHY update granted");
+    if (u_check.master_grants == 0) fail("no PHY master granted");
+    if (SelfRefresh && u_check.master_sr_grants == 0 && phy_requests > 20) begin
+      fail("no PHY master granted in self-refresh");
+    end
+    if (!SelfRefresh && phy_timeouts == 0 && phy_requests > 20) begin
+      fail("no self-refresh PHY master refused");
+    end
+    if (SelfRefresh && phy_timeouts != 0) fail("a PHY request was never acknowledged");
+    if (cfg.rank_hard != '0 && u_check.hard_slots == 0) fail("no hard slot");
+    if (cfg.rank_hard != '1 && (u_check.soft_postponed == 0 || u_check.soft_pulled == 0)) begin
+      fail("soft refreshes were neither postponed nor pulled in");
+    end
+    if (cfg.refresh.zq_en && u_check.zqs == 0) fail("no ZQCS");
+    if (SelfRefresh && !sre_refused) fail("no self-refresh entry to refuse");
+
+    if (ref_fail_pkg::failures != 0) begin
+      $display("tb_ref: %0d design assertions failed", ref_fail_pkg::failures);
+    end
+    if (ref_fail_pkg::failures == 0 && ref_fail_pkg::errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_ref: %0d errors, %0d assertion failures", ref_fail_pkg::errors,
+             ref_fail_pkg::failures);
+    end
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,3 @@
+../vd_ref_slot.sv
+../vd_ref_upd.sv
+../vd_ref.sv

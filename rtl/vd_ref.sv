@@ -1,0 +1,400 @@
+// =============================================================================
+// vd_ref.sv : refresh, ZQ calibration and DFI update slots
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_ref
+  import vd_pkg::*;
+(
+  input logic             clk_i,
+  input logic             rst_ni,
+  // Refresh settings, rank roles, the timing set and DFI timing are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input vd_reg_pkg::cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Maintenance commands and holds to the arbiter
+  output maint_req_t [NumRanks-1:0] maint_o,
+  input  logic       [NumRanks-1:0] maint_ack_i,
+  output logic       [NumRanks-1:0] hold_o,
+  input  logic       [NumRanks-1:0] soft_busy_i,
+
+  // DFI update and PHY master handshakes. Read data, init and low-power
+  // fields belong to other units.
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  vd_dfi_pkg::dfi_in_t dfi_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic                ctrlupd_req_o,
+  output logic                phyupd_ack_o,
+  output logic                phymstr_ack_o,
+
+  // Refresh slot per rank and the update slot on top, and quiesce
+  output logic [NumRanks:0] slot_o,
+  output logic              idle_o
+);
+
+  localparam int unsigned NckWidth = 13;
+  localparam int unsigned CycWidth = 11;
+
+  typedef logic [NckWidth-1:0] nck_t;
+  typedef logic [CycWidth-1:0] cyc_t;
+  typedef logic signed [4:0] credit_t;
+
+  // Level 2 wait of one maintenance command, nCK
+  localparam nck_t PaWait = nck_t'(4 * NumRanks + 1);
+  // Ack to the decision of the next request of the rank, nCK
+  localparam nck_t NextGap = nck_t'(8);
+  // Last phase of a command and its burst after the DFI latencies, nCK
+  localparam nck_t DrainMargin = nck_t'(8);
+  localparam credit_t CreditMax = 5'sd8;
+  localparam credit_t CreditMin = -5'sd8;
+  localparam credit_t CreditTop = 5'sd15;
+
+  // The frame is eight windows, and window 2k belongs to rank k
+  if (NumRanks != 4) begin : g_bad_ranks
+    $error("vd_ref: the refresh frame is laid out for four ranks");
+  end
+
+  function automatic nck_t nck_max(input nck_t a, input nck_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic cyc_t cyc_min(input cyc_t a, input cyc_t b);
+    return (a < b) ? a : b;
+  endfunction
+
+  function automatic cyc_t to_cycles(input nck_t value);
+    nck_t rounded;
+    rounded = value + nck_t'(NumPhases - 1);
+    return cyc_t'(rounded >> 2);
+  endfunction
+
+  // ===========================================================================
+  // Slot lengths from the active configuration
+  // ===========================================================================
+  // A hard slot covers, in nCK from its first cycle: the limits of the
+  // rank's last command before the hold (T_close), the PREA, tRP, the REF,
+  // tRFC and, with ZQ enabled, the ZQCS and tZQCS. Each command adds one
+  // level 2 wait. A request follows the ack of the previous one two cycles
+  // later at the earliest, so tRP and tRFC count as at least 8 nCK.
+  //
+  // A rank that may be in power-down is woken first, which takes at most
+  // the power-down exit time of the latency bound.
+  //
+  // The update slot drains the data of the last commands before the hold,
+  // and in self-refresh it leaves tXS after the SRX before its end.
+  //
+  // The lengths follow the active set three cycles late. A slot that starts
+  // within three cycles of a commit runs with the old length, and the timing
+  // state of the arbiter still keeps the DRAM legal then.
+  nck_t close_d, close_q, rp_d, rp_q, rfc_d, rfc_q, zq_d, zq_q, ref_nck_q;
+  cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q;
+  cyc_t wake_d, wake_q;
+  cyc_t [NumRanks-1:0] ref_len_q;
+  logic [NumRanks-1:0] pd_en_q;
+  logic [         9:0] upd_slot_q;
+  logic [7:0] data_d, data_q;
+
+  always_comb begin
+    nck_t write_recovery, write_data, read_data, exit_nck;
+
+    write_recovery = nck_t'(cfg_i.timing.cwl) + nck_t'(BurstBeats / 2) + nck_t'(cfg_i.timing.wr);
+    close_d        = nck_max(nck_t'(cfg_i.timing.ras), nck_t'(cfg_i.timing.rtp));
+    close_d        = nck_max(nck_max(close_d, write_recovery) + nck_t'(3), nck_t'(NumPhases));
+    rp_d           = nck_max(nck_t'(cfg_i.timing.rp), NextGap);
+    rfc_d          = nck_max(nck_t'(cfg_i.timing.rfc), NextGap);
+    zq_d           = cfg_i.refresh.zq_en ? nck_t'(cfg_i.timing.zqcs) + PaWait : '0;
+    window_d       = cyc_t'(cfg_i.timing.refi >> 5);
+    write_data     = nck_t'(cfg_i.dfi.tphy_wrlat) + nck_t'(cfg_i.dfi.tphy_wrdata);
+    read_data      = nck_t'(cfg_i.dfi.trddata_en) + nck_t'(cfg_i.dfi.tphy_rdlat);
+    data_d         = 8'(nck_max(write_data, read_data));
+    exit_nck       = nck_t'(cfg_i.timing.cke) + nck_t'(cfg_i.timing.xp);
+    wake_d         = to_cycles(exit_nck) + cyc_t'(8);
+    if (cfg_i.pwr.lp_en) wake_d = wake_d + cyc_t'(cfg_i.pwr.lp_wakeup_cycles);
+  end
+
+  // Scrub lines add nothing to the slot until the scrubber exists
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q    <= '0;
+      rp_q       <= '0;
+      rfc_q      <= '0;
+      zq_q       <= '0;
+      window_q   <= '0;
+      wake_q     <= '0;
+      pd_en_q    <= '0;
+      xs_q       <= '0;
+      upd_slot_q <= '0;
+      data_q     <= '0;
+      ref_nck_q  <= '0;
+      ref_len_q  <= '0;
+      upd_len_q  <= '0;
+      drain_q    <= '0;
+      exit_q     <= '0;
+    end else begin
+      close_q    <= close_d;
+      rp_q       <= rp_d;
+      rfc_q      <= rfc_d;
+      zq_q       <= zq_d;
+      window_q   <= window_d;
+      wake_q     <= wake_d;
+      pd_en_q    <= cfg_i.pwr.pd_en;
+      xs_q       <= cyc_t'(cfg_i.timing.xs);
+      upd_slot_q <= cfg_i.refresh.upd_slot;
+      data_q     <= data_d;
+
+      ref_nck_q  <= close_q + nck_t'(2) * PaWait + rp_q + rfc_q + zq_q;
+
+      for (int r = 0; r < NumRanks; r++) begin
+        ref_len_q[r] <= cyc_min(to_cycles(ref_nck_q) + (pd_en_q[r] ? wake_q : '0), window_q);
+      end
+      upd_len_q <= cyc_min(cyc_t'(upd_slot_q), window_q);
+      drain_q   <= cyc_t'(CmdDelay) + to_cycles(nck_t'(data_q) + DrainMargin);
+      exit_q    <= to_cycles(PaWait + nck_t'(xs_q)) + cyc_t'(2);
+    end
+  end
+
+  // ===========================================================================
+  // Refresh frame
+  // ===========================================================================
+  // The frame is eight windows of floor(tREFI / 32) cycles, so it never
+  // exceeds tREFI. Rank k refreshes at the start of window 2k, which offsets
+  // the ranks by a quarter of the frame. Window 1 holds the update slot, and
+  // windows 3, 5 and 7 take postponed and pulled-in refreshes of soft ranks.
+  cyc_t       pos_q;
+  logic [2:0] win_q;
+  logic       start_q;
+  logic frame_on, tick;
+
+  assign frame_on = (window_q != '0);
+  assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1));
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pos_q   <= '0;
+      win_q   <= 3'd7;
+      start_q <= 1'b0;
+    end else begin
+      pos_q   <= tick || !frame_on ? '0 : pos_q + cyc_t'(1);
+      win_q   <= tick ? win_q + 3'd1 : win_q;
+      start_q <= tick;
+    end
+  end
+
+  // ===========================================================================
+  // Window owner
+  // ===========================================================================
+  logic [NumRanks-1:0] hard_q, busy_q;
+  logic ref_en_q, zq_en_q;
+  logic [7:0] zq_interval_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hard_q        <= '0;
+      busy_q        <= '0;
+      ref_en_q      <= 1'b0;
+      zq_en_q       <= 1'b0;
+      zq_interval_q <= '0;
+    end else begin
+      hard_q        <= cfg_i.rank_hard;
+      busy_q        <= soft_busy_i;
+      ref_en_q      <= cfg_i.refresh.ref_en;
+      zq_en_q       <= cfg_i.refresh.zq_en;
+      zq_interval_q <= cfg_i.refresh.zq_interval;
+    end
+  end
+
+  function automatic rank_t first_from(input logic [NumRanks-1:0] vec, input rank_t start);
+    rank_t index;
+    logic  found;
+    index = start;
+    found = 1'b0;
+    for (int i = 0; i < NumRanks; i++) begin
+      rank_t r;
+      r = start + rank_t'(i);
+      if (vec[r] && !found) begin
+        index = r;
+        found = 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  credit_t [NumRanks-1:0] owed_q, owed_d;
+  logic [NumRanks-1:0] due, urgent, want, soft_go;
+  rank_t owner, ref_rank;
+  logic upd_window, hard_window, ref_go, upd_go;
+  logic [NumRanks-1:0] ref_done;
+
+  // A soft rank owes one refresh at the start of its own window. It must
+  // refresh once eight are owed, may postpone while busy, and pulls refreshes
+  // in while idle until eight are done ahead.
+  always_comb begin
+    owner       = rank_t'(win_q[2:1]);
+    upd_window  = (win_q == 3'd1);
+    hard_window = !win_q[0] && hard_q[owner];
+
+    for (int r = 0; r < NumRanks; r++) begin
+      credit_t next;
+      due[r]    = start_q && ref_en_q && !hard_q[r] && !win_q[0] && (owner == rank_t'(r));
+      next      = owed_q[r] + (due[r] ? credit_t'(1) : credit_t'(0));
+      urgent[r] = !hard_q[r] && ref_en_q && (next >= CreditMax);
+      want[r]   = urgent[r] || (!hard_q[r] && ref_en_q && !busy_q[r] && (next > CreditMin));
+    end
+
+    soft_go  = (urgent != '0) ? urgent : want;
+    ref_rank = hard_window ? owner : first_from(soft_go, owner);
+    ref_go   = start_q && ref_en_q && !upd_window && (hard_window || (soft_go != '0));
+    upd_go   = start_q && upd_window && (upd_len_q != '0);
+
+    for (int r = 0; r < NumRanks; r++) begin
+      owed_d[r] = owed_q[r];
+      if (hard_q[r] || !ref_en_q) begin
+        owed_d[r] = '0;
+      end else if (due[r] && !ref_done[r]) begin
+        owed_d[r] = (owed_q[r] == CreditTop) ? owed_q[r] : owed_q[r] + credit_t'(1);
+      end else if (ref_done[r] && !due[r]) begin
+        owed_d[r] = owed_q[r] - credit_t'(1);
+      end
+    end
+  end
+
+  // ZQCS in every ZQ_INTERVAL-th slot of a rank, 0 counting as 1
+  logic [NumRanks-1:0][7:0] zq_count_q;
+  logic                     zq_now;
+
+  assign zq_now = zq_en_q && ((zq_count_q[ref_rank] + 8'd1) >= zq_interval_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      owed_q     <= '0;
+      zq_count_q <= '0;
+    end else begin
+      owed_q <= owed_d;
+      if (!zq_en_q) begin
+        zq_count_q <= '0;
+      end else if (ref_go) begin
+        zq_count_q[ref_rank] <= zq_now ? 8'd0 : zq_count_q[ref_rank] + 8'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Sequencers
+  // ===========================================================================
+  maint_req_t [NumRanks-1:0] ref_maint, upd_maint;
+  logic [NumRanks-1:0] ref_hold, ref_open;
+  logic upd_hold, upd_open;
+
+  vd_ref_slot #(
+    .CycWidth(CycWidth)
+  ) u_slot (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .start_i    (ref_go),
+    .rank_i     (ref_rank),
+    .hard_i     (hard_window),
+    .zq_i       (zq_now),
+    .len_i      (ref_len_q[ref_rank]),
+    .maint_o    (ref_maint),
+    .maint_ack_i(maint_ack_i),
+    .hold_o     (ref_hold),
+    .open_o     (ref_open),
+    .ref_done_o (ref_done)
+  );
+
+  vd_ref_upd #(
+    .CycWidth(CycWidth)
+  ) u_upd (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (upd_go),
+    .len_i        (upd_len_q),
+    .drain_i      (drain_q),
+    .exit_i       (exit_q),
+    .ctrlupd_ack_i(dfi_i.ctrlupd_ack),
+    .phyupd_req_i (dfi_i.phyupd_req),
+    .phymstr_req_i(dfi_i.phymstr_req),
+    .phymstr_sr_i (dfi_i.phymstr_state_sel),
+    .maint_o      (upd_maint),
+    .maint_ack_i  (maint_ack_i),
+    .hold_o       (upd_hold),
+    .open_o       (upd_open),
+    .ctrlupd_req_o(ctrlupd_req_o),
+    .phyupd_ack_o (phyupd_ack_o),
+    .phymstr_ack_o(phymstr_ack_o)
+  );
+
+  // The two slots never overlap, so their requests merge by valid
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      maint_o[r] = ref_maint[r].valid ? ref_maint[r] : upd_maint[r];
+      hold_o[r]  = ref_hold[r] || upd_hold;
+    end
+  end
+
+  assign slot_o = {upd_open, ref_open};
+  assign idle_o = !upd_open && (ref_open == '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT_ONEHOT0(a_one_slot, slot_o, clk_i, rst_ni)
+  `VD_ASSERT(a_update_holds_all, !upd_open || (hold_o == '1), clk_i, rst_ni)
+  `VD_ASSERT(a_update_in_window_1, !$rose(upd_open) || (win_q == 3'd1), clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_maint_known, maint_o, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_dfi_known, {ctrlupd_req_o, phyupd_ack_o, phymstr_ack_o}, clk_i, rst_ni)
+
+  for (genvar r = 0; r < NumRanks; r++) begin : g_assert
+    `VD_ASSERT(a_request_in_slot, !maint_o[r].valid || slot_o[r] || upd_open, clk_i, rst_ni)
+    `VD_ASSERT(a_hold_in_slot, !hold_o[r] || slot_o[r] || upd_open, clk_i, rst_ni)
+    `VD_ASSERT(a_ack_after_request, maint_ack_i[r] |-> $past(maint_o[r].valid), clk_i, rst_ni)
+    `VD_ASSERT(a_credit_floor, owed_q[r] >= CreditMin, clk_i, rst_ni)
+  end
+
+`ifndef VD_NO_ASSERT
+  // A hard slot holds its rank for exactly the length it started with, and
+  // the refresh slot fits its window once a new timing set has settled
+  cyc_t                      run_q;
+  cyc_t                      len_seen_q;
+  logic                      hard_seen_q;
+  logic                      hold_any;
+  logic                      hold_any_q;
+  logic                      hard_end;
+  logic                      slot_fits;
+  logic                [2:0] same_q;
+  vd_reg_pkg::timing_t       timing_q;
+
+  assign hold_any  = (ref_hold != '0);
+  assign hard_end  = hard_seen_q && hold_any_q && !hold_any;
+  assign slot_fits = (to_cycles(ref_nck_q) + (pd_en_q != '0 ? wake_q : '0) <= window_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q       <= '0;
+      len_seen_q  <= '0;
+      hard_seen_q <= 1'b0;
+      hold_any_q  <= 1'b0;
+      timing_q    <= '0;
+      same_q      <= '0;
+    end else begin
+      hold_any_q <= hold_any;
+      timing_q   <= cfg_i.timing;
+      same_q     <= {same_q[1:0], timing_q == cfg_i.timing};
+      if (ref_go) begin
+        run_q       <= '0;
+        len_seen_q  <= ref_len_q[ref_rank];
+        hard_seen_q <= hard_window;
+      end else if (hold_any) begin
+        run_q <= run_q + cyc_t'(1);
+      end
+    end
+  end
+
+  `VD_ASSERT(a_hard_hold_length, hard_end |-> run_q == len_seen_q, clk_i, rst_ni)
+  `VD_ASSERT(a_slot_fits_window, !(ref_en_q && frame_on && &same_q) || slot_fits, clk_i, rst_ni)
+`endif
+
+endmodule

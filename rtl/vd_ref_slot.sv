@@ -1,0 +1,185 @@
+// =============================================================================
+// vd_ref_slot.sv : refresh slot sequencer, one rank at a time
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_ref_slot
+  import vd_pkg::*;
+#(
+  parameter int unsigned CycWidth = 11
+) (
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Slot start from the window scheduler
+  input logic                 start_i,
+  input rank_t                rank_i,
+  input logic                 hard_i,
+  input logic                 zq_i,
+  input logic  [CycWidth-1:0] len_i,
+
+  // Arbiter
+  output maint_req_t [NumRanks-1:0] maint_o,
+  input  logic       [NumRanks-1:0] maint_ack_i,
+  output logic       [NumRanks-1:0] hold_o,
+
+  // Slot state
+  output logic [NumRanks-1:0] open_o,
+  output logic [NumRanks-1:0] ref_done_o
+);
+
+  typedef logic [CycWidth-1:0] cyc_t;
+
+  typedef enum logic [2:0] {
+    SlotIdle = 3'd0,
+    SlotPrea = 3'd1,
+    SlotRef  = 3'd2,
+    SlotZq   = 3'd3,
+    SlotWait = 3'd4
+  } slot_state_e;
+
+  slot_state_e state_q, state_d;
+  rank_t rank_q, rank_d;
+  logic hard_q, hard_d;
+  logic zq_q, zq_d;
+  cyc_t left_q, left_d;
+  logic valid_q, valid_d;
+  cmd_e cmd_q, cmd_d;
+  logic hold_q, hold_d;
+
+  logic busy, ack, last, cut;
+
+  // ===========================================================================
+  // Sequence
+  // ===========================================================================
+  // left_q counts the cycles still to come after the current one. The
+  // request is withdrawn for the last cycle, because the arbiter decides from
+  // the request of the previous cycle and nothing may issue after the slot.
+  assign busy = (state_q != SlotIdle);
+  assign ack  = busy && maint_ack_i[rank_q];
+  assign last = busy && (left_q == '0);
+  assign cut  = busy && (left_q == cyc_t'(1));
+
+  always_comb begin
+    state_d = state_q;
+    rank_d  = rank_q;
+    hard_d  = hard_q;
+    zq_d    = zq_q;
+    left_d  = busy ? left_q - cyc_t'(1) : left_q;
+    valid_d = valid_q;
+    cmd_d   = cmd_q;
+    hold_d  = hold_q;
+
+    // Scrub accesses go between the PREA and the REF once the scrubber is
+    // in place, and the slot length then grows by their time. A soft rank
+    // goes back to traffic after its last command, a hard rank at the end.
+    unique case (state_q)
+      SlotPrea: begin
+        if (ack) begin
+          state_d = SlotRef;
+          cmd_d   = CmdRef;
+        end
+      end
+      SlotRef: begin
+        if (ack && zq_q) begin
+          state_d = SlotZq;
+          cmd_d   = CmdZqcs;
+        end else if (ack) begin
+          state_d = SlotWait;
+          valid_d = 1'b0;
+          hold_d  = hard_q;
+        end
+      end
+      SlotZq: begin
+        if (ack) begin
+          state_d = SlotWait;
+          valid_d = 1'b0;
+          hold_d  = hard_q;
+        end
+      end
+      default: ;
+    endcase
+
+    // Slot end, whatever was reached
+    if (cut) begin
+      state_d = SlotWait;
+      valid_d = 1'b0;
+    end
+    if (last) begin
+      state_d = SlotIdle;
+      valid_d = 1'b0;
+      hold_d  = 1'b0;
+    end
+
+    if (start_i) begin
+      state_d = SlotPrea;
+      rank_d  = rank_i;
+      hard_d  = hard_i;
+      zq_d    = zq_i;
+      left_d  = len_i - cyc_t'(1);
+      valid_d = (len_i > cyc_t'(1));
+      cmd_d   = CmdPrea;
+      hold_d  = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= SlotIdle;
+      rank_q  <= '0;
+      hard_q  <= 1'b0;
+      zq_q    <= 1'b0;
+      left_q  <= '0;
+      valid_q <= 1'b0;
+      cmd_q   <= CmdNop;
+      hold_q  <= 1'b0;
+    end else begin
+      state_q <= state_d;
+      rank_q  <= rank_d;
+      hard_q  <= hard_d;
+      zq_q    <= zq_d;
+      left_q  <= left_d;
+      valid_q <= valid_d;
+      cmd_q   <= cmd_d;
+      hold_q  <= hold_d;
+    end
+  end
+
+  // ===========================================================================
+  // Outputs
+  // ===========================================================================
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      logic here;
+      here             = (rank_q == rank_t'(r));
+      maint_o[r]       = '0;
+      maint_o[r].valid = valid_q && here;
+      maint_o[r].cmd   = (valid_q && here) ? cmd_q : CmdNop;
+      hold_o[r]        = hold_q && here;
+      open_o[r]        = busy && here;
+    end
+  end
+
+  // An ack in the last cycle belongs to the request withdrawn there, whose
+  // command is still in cmd_q. This stays apart from the outputs above, which
+  // the arbiter reads in the same cycle as it acks.
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      ref_done_o[r] = ack && (rank_q == rank_t'(r)) && (cmd_q == CmdRef);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT(a_ack_after_request, ack |-> $past(valid_q), clk_i, rst_ni)
+  `VD_ASSERT(a_start_when_idle, !start_i || !busy || last, clk_i, rst_ni)
+  `VD_ASSERT(a_start_len, !start_i || (len_i != '0), clk_i, rst_ni)
+  `VD_ASSERT(a_request_held, valid_q && !ack && !cut |=> valid_q && $stable(cmd_q), clk_i, rst_ni)
+  `VD_ASSERT(a_no_request_last, !(last && valid_q), clk_i, rst_ni)
+  `VD_ASSERT(a_request_held_rank, !valid_q || hold_q, clk_i, rst_ni)
+  `VD_ASSERT(a_hard_hold_whole_slot, !(busy && hard_q) || hold_q, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
+
+endmodule
