@@ -1,0 +1,389 @@
+// =============================================================================
+// pwr_checker.sv : power rules on the command stream and the handshakes
+// =============================================================================
+
+module pwr_checker
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+  import pwr_tb_pkg::*;
+(
+  input logic   clk_i,
+  input logic   rst_ni,
+  input cfg_t   cfg_i,
+  input longint cycle_i,
+  input logic   ready_i,
+
+  // Unit under test
+  input maint_req_t [NumRanks-1:0] maint_i,
+  input logic       [NumRanks-1:0] hold_i,
+  input logic       [NumRanks-1:0] low_i,
+  input maint_req_t [NumRanks-1:0] ref_maint_i,
+  input logic       [NumRanks-1:0] ref_hold_i,
+  input logic       [NumRanks-1:0] ref_ack_i,
+  input maint_req_t [NumRanks-1:0] sys_maint_i,
+  input logic       [NumRanks-1:0] sys_hold_i,
+  input logic       [NumRanks-1:0] sys_ack_i,
+  input logic                      upd_open_i,
+  input logic       [NumRanks-1:0] pending_i,
+
+  // Arbiter decisions
+  input logic   [NumRanks-1:0] maint_ack_i,
+  input issue_t                cas_issue_i,
+  input issue_t                pa_issue_i,
+
+  // DFI low power, as the PHY sees it
+  input logic       lp_req_i,
+  input logic [3:0] lp_wakeup_i,
+  input logic       lp_ack_i,
+  input int         lp_wake_max_i,
+
+  // Counts for the report
+  output int     pde_count_o,
+  output int     sre_count_o,
+  output int     lp_count_o,
+  output int     drop_count_o,
+  output int     exit_max_o,
+  output int     exit_lp_max_o,
+  output longint low_cycles_o [NumRanks],
+  output longint self_cycles_o[NumRanks]
+);
+
+  // Longest time from work at a rank in power-down to its PDX: the unit's
+  // two registered cycles, the arbiter's slot, its random wait of up to three
+  // cycles, three other ranks ahead of it and the rest of tCKE. The DFI
+  // wakeup adds the settling time, the PHY's wakeup and four cycles of
+  // registers on either side.
+  localparam int ExitBase = 12;
+  localparam int LpSettle = 4;
+  localparam int RefLimit = 1200;
+  localparam int WorkLimit = 1600;
+  localparam int DfiCmdLag = CmdDelay;
+
+  cke_e                  cke        [NumRanks];
+  bit                    own        [NumRanks];
+  longint                last_pde   [NumRanks];
+  longint                last_pdx   [NumRanks];
+  longint                last_sre   [NumRanks];
+  longint                last_srx   [NumRanks];
+  longint                last_rise  [NumRanks];
+  longint                last_rd    [NumRanks];
+  longint                last_wr    [NumRanks];
+  logic   [NumBanks-1:0] open_q     [NumRanks];
+  bit                    owed       [NumRanks];
+  cke_e                  prior_q    [NumRanks];
+  bit                    own_prior_q[NumRanks];
+
+  maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
+  longint                 ref_since    [NumRanks];
+  longint                 sys_since    [NumRanks];
+  longint                 work_since   [NumRanks];
+  longint                 exit_since   [NumRanks];
+  bit                     exit_lp      [NumRanks];
+  bit                     req_dfi_q;
+  logic   [          3:0] wakeup_q;
+  bit                     upd_q;
+  logic   [DfiCmdLag-1:0] cmd_pipe_q;
+  longint                 data_end_dfi;
+
+  function automatic void rule(input bit ok, input int r, input string msg);
+    if (!ok) fail($sformatf("cycle %0d rank %0d: %s", cycle_i, r, msg));
+  endfunction
+
+  function automatic bit droppable(input cmd_e cmd);
+    return cmd inside {CmdPrea, CmdRef, CmdZqcs, CmdSre, CmdSrx};
+  endfunction
+
+  function automatic int data_cycles(input bit read);
+    int nck;
+    nck = read ? int'(cfg_i.dfi.trddata_en) + int'(cfg_i.dfi.tphy_rdlat)
+               : int'(cfg_i.dfi.tphy_wrlat) + int'(cfg_i.dfi.tphy_wrdata);
+    return ceil4(nck + 2 * BurstBeats);
+  endfunction
+
+  // ===========================================================================
+  // Per cycle
+  // ===========================================================================
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        cke[r]           = CkeDown;
+        own[r]           = 1'b0;
+        last_pde[r]      = Never;
+        last_pdx[r]      = Never;
+        last_sre[r]      = Never;
+        last_srx[r]      = Never;
+        last_rise[r]     = Never;
+        last_rd[r]       = Never;
+        last_wr[r]       = Never;
+        open_q[r]        = '0;
+        owed[r]          = 1'b0;
+        prior_q[r]       = CkeDown;
+        own_prior_q[r]   = 1'b0;
+        ref_since[r]     = -1;
+        sys_since[r]     = -1;
+        work_since[r]    = -1;
+        exit_since[r]    = -1;
+        exit_lp[r]       = 1'b0;
+        low_cycles_o[r]  = 0;
+        self_cycles_o[r] = 0;
+      end
+      maint_q       = '0;
+      ref_q         = '0;
+      sys_q         = '0;
+      req_dfi_q     = 1'b0;
+      wakeup_q      = '0;
+      upd_q         = 1'b0;
+      cmd_pipe_q    = '0;
+      data_end_dfi  = Never;
+      pde_count_o   = 0;
+      sre_count_o   = 0;
+      lp_count_o    = 0;
+      drop_count_o  = 0;
+      exit_max_o    = 0;
+      exit_lp_max_o = 0;
+    end else begin
+      timing_t t;
+      cke_e    prior     [NumRanks];
+      bit      exit_now  [NumRanks];
+      bit      maint_here[NumRanks];
+      bit      own_before[NumRanks];
+      t = cfg_i.timing;
+
+      for (int r = 0; r < NumRanks; r++) begin
+        prior[r]      = cke[r];
+        own_before[r] = own[r];
+        exit_now[r]   = 1'b0;
+        maint_here[r] = 1'b0;
+        rule(low_i[r] == (cke[r] != CkeUp), r, "low_o differs from the issued CKE commands");
+      end
+
+      // -----------------------------------------------------------------------
+      // CAS
+      // -----------------------------------------------------------------------
+      if (cas_issue_i.valid) begin
+        int     r;
+        longint nck;
+        r   = int'(cas_issue_i.rank);
+        nck = 4 * cycle_i + cas_issue_i.phase;
+        rule(cke[r] == CkeUp, r, "CAS with CKE low");
+        rule(!hold_i[r], r, "CAS to a held rank");
+        rule(nck >= last_pdx[r] + longint'(t.xp), r, "CAS before tXP");
+        if (cas_issue_i.cmd == CmdRd) begin
+          rule(nck >= last_srx[r] + longint'(t.xsdll), r, "read before tXSDLL");
+          last_rd[r] = nck;
+        end else begin
+          rule(nck >= last_srx[r] + longint'(t.xs), r, "write before tXS");
+          last_wr[r] = nck;
+        end
+        data_end_dfi =
+            lmax(data_end_dfi, cycle_i + DfiCmdLag + data_cycles(cas_issue_i.cmd == CmdRd));
+      end
+
+      // -----------------------------------------------------------------------
+      // PRE, ACT and maintenance
+      // -----------------------------------------------------------------------
+      if (pa_issue_i.valid) begin
+        int     r;
+        longint nck;
+        cmd_e   cmd;
+        r   = int'(pa_issue_i.rank);
+        nck = 4 * cycle_i + pa_issue_i.phase;
+        cmd = pa_issue_i.cmd;
+
+        if (pa_issue_i.src == SrcMaint) begin
+          maint_here[r] = 1'b1;
+          rule(maint_ack_i[r], r, "maintenance command without its ack");
+          rule(maint_q[r].valid && maint_q[r].cmd == cmd, r, $sformatf(
+               "%s issued, %s was shown", cmd.name(), maint_q[r].cmd.name()));
+        end else begin
+          rule(!hold_i[r], r, "normal command to a held rank");
+        end
+
+        unique case (cmd)
+          CmdPde, CmdSre: begin
+            rule(cke[r] == CkeUp, r, $sformatf("%s with CKE low", cmd.name()));
+            rule(nck >= last_rise[r] + longint'(t.cke), r, "CKE low before tCKE");
+            rule(nck >= last_rd[r] + longint'(t.rdpden), r, "CKE low before tRDPDEN");
+            rule(nck >= last_wr[r] + longint'(t.wrpden), r, "CKE low before tWRPDEN");
+            rule(nck >= last_pdx[r] + longint'(t.xp), r, "CKE low before tXP");
+            rule(nck >= last_srx[r] + longint'(t.xs), r, "CKE low before tXS");
+            own[r] = !ref_ack_i[r] && !sys_ack_i[r];
+            if (cmd == CmdPde) begin
+              cke[r]      = CkeDown;
+              last_pde[r] = nck;
+              if (own[r]) pde_count_o++;
+            end else begin
+              rule(open_q[r] == '0, r, "SRE with a bank open");
+              rule(!own[r] || !owed[r], r, "SRE without a REF since the last self-refresh exit");
+              cke[r]      = CkeSelf;
+              last_sre[r] = nck;
+              if (own[r]) begin
+                sre_count_o++;
+                rule(SelfRefresh, r, "self-refresh in a build without it");
+                rule(!cfg_i.rank_hard[r], r, "self-refresh on a hard rank");
+              end
+            end
+          end
+          CmdPdx: begin
+            rule(cke[r] == CkeDown, r, "PDX outside power-down");
+            rule(nck >= last_pde[r] + longint'(t.cke), r, "PDX before tCKE");
+            cke[r]       = CkeUp;
+            own[r]       = 1'b0;
+            last_pdx[r]  = nck;
+            last_rise[r] = nck;
+            exit_now[r]  = 1'b1;
+          end
+          CmdSrx: begin
+            rule(cke[r] == CkeSelf, r, "SRX outside self-refresh");
+            rule(nck >= last_sre[r] + longint'(t.ckesr), r, "SRX before tCKESR");
+            cke[r]       = CkeUp;
+            own[r]       = 1'b0;
+            last_srx[r]  = nck;
+            last_rise[r] = nck;
+            exit_now[r]  = 1'b1;
+            owed[r]      = 1'b1;
+          end
+          default: begin
+            rule(cke[r] == CkeUp, r, $sformatf("%s with CKE low", cmd.name()));
+            rule(nck >= last_pdx[r] + longint'(t.xp), r, $sformatf("%s before tXP", cmd.name()));
+            rule(nck >= last_srx[r] + longint'(t.xs), r, $sformatf("%s before tXS", cmd.name()));
+            if (cmd inside {CmdRef, CmdZqcs, CmdZqcl, CmdMrs}) begin
+              rule(open_q[r] == '0, r, $sformatf("%s with a bank open", cmd.name()));
+            end
+          end
+        endcase
+
+        unique case (cmd)
+          CmdAct:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b1;
+          CmdPre:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b0;
+          CmdPrea: open_q[r] = '0;
+          CmdRef:  owed[r] = 1'b0;
+          default: ;
+        endcase
+      end
+
+      for (int r = 0; r < NumRanks; r++) begin
+        rule(maint_ack_i[r] == maint_here[r], r, "ack without a maintenance command");
+
+        // ---------------------------------------------------------------------
+        // Acks of the forwarded requests
+        // ---------------------------------------------------------------------
+        // With a command, the command is the request of the previous cycle.
+        // Without one, the rank was in its own self-refresh and the request
+        // needs no command there.
+        rule(!(ref_ack_i[r] && sys_ack_i[r]), r, "one cycle acknowledges two sources");
+        if (maint_here[r] && !ref_ack_i[r] && !sys_ack_i[r]) begin
+          rule(pa_issue_i.cmd inside {CmdPde, CmdPdx, CmdSre, CmdSrx, CmdPrea, CmdRef}, r,
+               $sformatf("%s issued for the unit itself", pa_issue_i.cmd.name()));
+        end
+        if (ref_ack_i[r]) begin
+          rule(ref_q[r].valid, r, "refresh ack without a request");
+          if (!(maint_here[r] && maint_q[r] == ref_q[r])) begin
+            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(ref_q[r].cmd), r, $sformatf(
+                 "refresh %s acknowledged without its command", ref_q[r].cmd.name()));
+            drop_count_o++;
+          end
+        end
+        if (sys_ack_i[r]) begin
+          rule(sys_q[r].valid, r, "init or commit ack without a request");
+          if (!(maint_here[r] && maint_q[r] == sys_q[r])) begin
+            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(sys_q[r].cmd), r, $sformatf(
+                 "init or commit %s acknowledged without its command", sys_q[r].cmd.name()));
+            drop_count_o++;
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Hold and the request shown
+        // ---------------------------------------------------------------------
+        if (ready_i && !hold_i[r]) begin
+          rule(prior[r] == CkeUp || exit_now[r], r, "rank released with CKE low");
+        end
+        if (maint_i[r].valid && !maint_here[r]) begin
+          if (is_exit(maint_i[r].cmd)) begin
+            rule(cke[r] != CkeUp, r, $sformatf("%s shown with CKE high", maint_i[r].cmd.name()));
+          end else if (own[r] || cke[r] == CkeUp) begin
+            rule(cke[r] == CkeUp, r, $sformatf(
+                 "%s shown in the unit's own low state", maint_i[r].cmd.name()));
+          end
+        end
+
+        // ---------------------------------------------------------------------
+        // Progress
+        // ---------------------------------------------------------------------
+        if (ref_maint_i[r].valid && !ref_ack_i[r]) begin
+          if (ref_since[r] < 0) ref_since[r] = cycle_i;
+          rule(!ready_i || cycle_i - ref_since[r] != RefLimit, r, "refresh request starved");
+        end else begin
+          ref_since[r] = -1;
+        end
+        if (sys_maint_i[r].valid && !sys_ack_i[r]) begin
+          if (sys_since[r] < 0) sys_since[r] = cycle_i;
+          rule(cycle_i - sys_since[r] != RefLimit, r, "init or commit request starved");
+        end else begin
+          sys_since[r] = -1;
+        end
+        if (pending_i[r] && !(cas_issue_i.valid && int'(cas_issue_i.rank) == r)) begin
+          if (work_since[r] < 0) work_since[r] = cycle_i;
+          rule(cycle_i - work_since[r] != WorkLimit, r, "pending work never served");
+        end else begin
+          work_since[r] = -1;
+        end
+
+        // Exit time from the unit's own power-down once work is pending
+        if (exit_since[r] >= 0 && exit_now[r]) begin
+          int took, bound;
+          took  = int'(cycle_i - exit_since[r]);
+          bound = ExitBase + (exit_lp[r] ? LpSettle + lp_wake_max_i + 4 : 0);
+          rule(took <= bound, r, $sformatf("power-down exit took %0d cycles, bound %0d", took, bound
+               ));
+          if (exit_lp[r]) exit_lp_max_o = (took > exit_lp_max_o) ? took : exit_lp_max_o;
+          else exit_max_o = (took > exit_max_o) ? took : exit_max_o;
+          exit_since[r] = -1;
+        end else if (exit_since[r] >= 0 && (prior[r] != CkeDown || ref_hold_i[r] ||
+                                            sys_hold_i[r] || upd_open_i)) begin
+          exit_since[r] = -1;
+        end else if (exit_since[r] < 0 && pending_i[r] && prior[r] == CkeDown && own[r] &&
+                     !ref_hold_i[r] && !sys_hold_i[r] && !upd_open_i &&
+                     !ref_maint_i[r].valid && !sys_maint_i[r].valid) begin
+          exit_since[r] = cycle_i;
+          exit_lp[r]    = req_dfi_q || lp_req_i || lp_ack_i;
+        end
+        if (cke[r] != CkeUp) low_cycles_o[r]++;
+        if (cke[r] == CkeSelf) self_cycles_o[r]++;
+        prior_q[r]     = prior[r];
+        own_prior_q[r] = own_before[r];
+      end
+
+      // -----------------------------------------------------------------------
+      // DFI low power
+      // -----------------------------------------------------------------------
+      // A command decided in cycle t is on the DFI in t + CmdDelay and the
+      // request one cycle after it leaves the unit.
+      if (lp_req_i) begin
+        for (int r = 0; r < NumRanks; r++) begin
+          rule(prior[r] != CkeUp, r, "low-power request with a rank up");
+        end
+        rule(!upd_q, -1, "low-power request in the update slot");
+        rule(ready_i, -1, "low-power request before init");
+        if (req_dfi_q) rule(lp_wakeup_i == wakeup_q, -1, "wakeup changed under the request");
+      end
+      if (lp_req_i && !req_dfi_q) begin
+        lp_count_o++;
+        rule(cycle_i + 1 > data_end_dfi, -1, "low-power request with data on the DFI");
+      end
+      if (cmd_pipe_q[DfiCmdLag-1]) begin
+        rule(!req_dfi_q && !lp_ack_i, -1, "command on the DFI during the low-power handshake");
+      end
+
+      cmd_pipe_q = {cmd_pipe_q[DfiCmdLag-2:0], cas_issue_i.valid || pa_issue_i.valid};
+      req_dfi_q  = lp_req_i;
+      wakeup_q   = lp_wakeup_i;
+      upd_q      = upd_open_i;
+      maint_q    = maint_i;
+      ref_q      = ref_maint_i;
+      sys_q      = sys_maint_i;
+    end
+  end
+
+endmodule

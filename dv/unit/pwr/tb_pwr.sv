@@ -1,0 +1,424 @@
+// =============================================================================
+// tb_pwr.sv : unit testbench of power-down, self-refresh and DFI low power
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_pwr;
+
+  import vd_pkg::*;
+  import vd_reg_pkg::*;
+  import pwr_tb_pkg::*;
+
+  `include "tim/ddr4_3200.svh"
+
+  localparam longint WatchdogCycles = 400_000;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+  logic   clk = 1'b0;
+  logic   rst_n;
+  longint cycle;
+
+  always #1.25 clk = ~clk;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) cycle <= 0;
+    else cycle <= cycle + 1;
+  end
+
+  cfg_t                      cfg;
+  logic                      ready;
+  maint_req_t [NumRanks-1:0] ref_maint;
+  logic       [NumRanks-1:0] ref_hold;
+  logic       [NumRanks-1:0] ref_ack;
+  logic                      upd_open;
+  logic                      upd_self;
+  maint_req_t [NumRanks-1:0] sys_maint;
+  logic       [NumRanks-1:0] sys_hold;
+  logic       [NumRanks-1:0] sys_ack;
+  maint_req_t [NumRanks-1:0] maint;
+  logic       [NumRanks-1:0] hold;
+  logic       [NumRanks-1:0] maint_ack;
+  issue_t                    cas_issue;
+  issue_t                    pa_issue;
+  logic       [NumRanks-1:0] pending;
+  logic                      lp_req;
+  logic       [         3:0] lp_wakeup;
+  logic                      lp_ack;
+  logic                      lp_active;
+  logic       [NumRanks-1:0] low;
+
+  vd_pwr u_dut (
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .ready_i         (ready),
+    .ref_maint_i     (ref_maint),
+    .ref_hold_i      (ref_hold),
+    .ref_ack_o       (ref_ack),
+    .upd_open_i      (upd_open),
+    .sys_maint_i     (sys_maint),
+    .sys_hold_i      (sys_hold),
+    .sys_ack_o       (sys_ack),
+    .maint_o         (maint),
+    .hold_o          (hold),
+    .maint_ack_i     (maint_ack),
+    .cas_issue_i     (cas_issue),
+    .pa_issue_i      (pa_issue),
+    .rank_pending_i  (pending),
+    .lp_ctrl_req_o   (lp_req),
+    .lp_ctrl_wakeup_o(lp_wakeup),
+    .lp_ctrl_ack_i   (lp_ack),
+    .lp_active_o     (lp_active),
+    .low_o           (low)
+  );
+
+  // ===========================================================================
+  // Arbiter, refresh unit, init and commit walks
+  // ===========================================================================
+  logic ref_on;
+  logic update_on;
+  int   ref_gap;
+  int ref_slots, ref_updates, ref_cuts;
+  logic                sys_start;
+  logic [NumRanks-1:0] sys_mask;
+  cmd_e                sys_cmd;
+  logic                sys_busy;
+
+  pwr_arb_stub u_arb (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cfg_i      (cfg),
+    .cycle_i    (cycle),
+    .maint_i    (maint),
+    .hold_i     (hold),
+    .work_i     (pending),
+    .maint_ack_o(maint_ack),
+    .cas_issue_o(cas_issue),
+    .pa_issue_o (pa_issue)
+  );
+
+  pwr_ref_stub u_ref (
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .enable_i   (ref_on && ready),
+    .update_en_i(update_on),
+    .rank_hard_i(cfg.rank_hard),
+    .gap_i      (ref_gap),
+    .maint_o    (ref_maint),
+    .hold_o     (ref_hold),
+    .upd_open_o (upd_open),
+    .upd_self_o (upd_self),
+    .ack_i      (ref_ack),
+    .slots_o    (ref_slots),
+    .updates_o  (ref_updates),
+    .cut_o      (ref_cuts)
+  );
+
+  pwr_sys_stub u_sys (
+    .clk_i  (clk),
+    .rst_ni (rst_n),
+    .start_i(sys_start),
+    .mask_i (sys_mask),
+    .cmd_i  (sys_cmd),
+    .maint_o(sys_maint),
+    .hold_o (sys_hold),
+    .ack_i  (sys_ack),
+    .busy_o (sys_busy)
+  );
+
+  // ===========================================================================
+  // PHY side of the low-power handshake
+  // ===========================================================================
+  // The request reaches the PHY through the DFI block's register. The PHY
+  // acknowledges after a few cycles, refuses some requests, and drops the
+  // acknowledge within its wakeup time after the request falls.
+  logic req_dfi;
+  int ack_wait, drop_wait, wake_max;
+  bit refuse;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      req_dfi <= 1'b0;
+      lp_ack  <= 1'b0;
+      ack_wait  = 2;
+      drop_wait = 0;
+      refuse    = 1'b0;
+    end else begin
+      req_dfi <= lp_req;
+      if (req_dfi) begin
+        if (!lp_ack && !refuse) begin
+          if (ack_wait == 0) lp_ack <= 1'b1;
+          else ack_wait--;
+        end
+        drop_wait = $urandom_range(0, wake_max);
+      end else begin
+        if (lp_ack) begin
+          if (drop_wait == 0) lp_ack <= 1'b0;
+          else drop_wait--;
+        end
+        ack_wait = $urandom_range(0, 4);
+        refuse   = ($urandom_range(0, 9) == 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Work per rank
+  // ===========================================================================
+  int work       [NumRanks];
+  int work_gap   [NumRanks];
+  bit traffic_on;
+  int served     [NumRanks];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      foreach (work[r]) begin
+        work[r]   = 0;
+        served[r] = 0;
+      end
+      pending <= '0;
+    end else begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (cas_issue.valid && int'(cas_issue.rank) == r) begin
+          if (work[r] == 0) fail($sformatf("rank %0d served without work", r));
+          else work[r]--;
+          served[r]++;
+        end
+        if (traffic_on && work_gap[r] > 0 && $urandom_range(0, work_gap[r]) == 0) begin
+          work[r] += $urandom_range(1, 12);
+        end
+        pending[r] <= (work[r] > 0);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Checker
+  // ===========================================================================
+  int pde_count, sre_count, lp_count, drop_count, exit_max, exit_lp_max;
+  longint low_cycles [NumRanks];
+  longint self_cycles[NumRanks];
+
+  pwr_checker u_check (
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .cycle_i      (cycle),
+    .ready_i      (ready),
+    .maint_i      (maint),
+    .hold_i       (hold),
+    .low_i        (low),
+    .ref_maint_i  (ref_maint),
+    .ref_hold_i   (ref_hold),
+    .ref_ack_i    (ref_ack),
+    .sys_maint_i  (sys_maint),
+    .sys_hold_i   (sys_hold),
+    .sys_ack_i    (sys_ack),
+    .upd_open_i   (upd_open),
+    .pending_i    (pending),
+    .maint_ack_i  (maint_ack),
+    .cas_issue_i  (cas_issue),
+    .pa_issue_i   (pa_issue),
+    .lp_req_i     (lp_req),
+    .lp_wakeup_i  (lp_wakeup),
+    .lp_ack_i     (lp_ack),
+    .lp_wake_max_i(wake_max),
+    .pde_count_o  (pde_count),
+    .sre_count_o  (sre_count),
+    .lp_count_o   (lp_count),
+    .drop_count_o (drop_count),
+    .exit_max_o   (exit_max),
+    .exit_lp_max_o(exit_lp_max),
+    .low_cycles_o (low_cycles),
+    .self_cycles_o(self_cycles)
+  );
+
+  always @(posedge clk) begin
+    if (cycle > WatchdogCycles) begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_pwr: watchdog at cycle %0d", cycle);
+    end
+  end
+
+  // ===========================================================================
+  // Configuration
+  // ===========================================================================
+  function automatic pwr_cfg_t random_pwr();
+    pwr_cfg_t p;
+    p = '0;
+    for (int r = 0; r < NumRanks; r++) begin
+      p.pd_en[r]  = ($urandom_range(0, 3) != 0);
+      p.sr_en[r]  = ($urandom_range(0, 1) == 0);
+      p.sr_req[r] = ($urandom_range(0, 7) == 0);
+    end
+    p.pd_idle   = 16'(($urandom_range(0, 3) == 0) ? 0 : $urandom_range(1, 60));
+    p.sr_idle   = 20'($urandom_range(80, 1500));
+    p.lp_en     = ($urandom_range(0, 3) != 0);
+    p.lp_wakeup = 4'($urandom);
+    return p;
+  endfunction
+
+  // A commit as the register file runs it: ports drained, PREA to every hard
+  // rank and sometimes to a soft one, then the new values
+  task automatic commit(input pwr_cfg_t next, input logic [NumRanks-1:0] next_hard);
+    logic [NumRanks-1:0] mask;
+    bit                  was_on;
+    was_on     = traffic_on;
+    traffic_on = 1'b0;
+    wait (pending == '0);
+    mask = cfg.rank_hard;
+    if ($urandom_range(0, 1) == 0) mask[$urandom_range(0, NumRanks-1)] = 1'b1;
+    // Some walks meet the ranks in the update slot's self-refresh
+    if (SelfRefresh && $urandom_range(0, 1) == 0) wait (upd_self);
+    @(posedge clk);
+    sys_mask  <= mask;
+    sys_cmd   <= CmdPrea;
+    sys_start <= 1'b1;
+    @(posedge clk);
+    sys_start <= 1'b0;
+    @(posedge clk);
+    wait (!sys_busy);
+    @(posedge clk);
+    cfg.pwr       <= next;
+    cfg.rank_hard <= next_hard;
+    traffic_on = was_on;
+  endtask
+
+  task automatic run(input int cycles);
+    repeat (cycles) @(posedge clk);
+  endtask
+
+  function automatic void set_gaps(input int hard_gap, input int soft_gap);
+    for (int r = 0; r < NumRanks; r++) begin
+      work_gap[r] = cfg.rank_hard[r] ? hard_gap : soft_gap;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Test
+  // ===========================================================================
+  int unsigned seed;
+
+  initial begin
+    pwr_cfg_t                quiet;
+    logic     [NumRanks-1:0] soft_ranks;
+    longint                  low_before  [NumRanks];
+    longint                  self_before [NumRanks];
+    longint                  phase_start;
+    int                      lp_before;
+
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    void'($urandom(seed));
+
+    cfg           = '0;
+    cfg.timing    = TimingSet;
+    cfg.dfi       = TimingDfi;
+    cfg.rank_hard = NumRanks'($urandom);
+    cfg.pwr       = random_pwr();
+    ready         = 1'b0;
+    ref_on        = 1'b0;
+    update_on     = 1'b1;
+    ref_gap       = $urandom_range(300, 900);
+    traffic_on    = 1'b0;
+    wake_max      = $urandom_range(0, 8);
+    sys_start     = 1'b0;
+    sys_mask      = '0;
+    sys_cmd       = CmdNop;
+    set_gaps(0, 0);
+
+    rst_n = 1'b0;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+
+    // Skip-init: CKE high on every rank before the unit takes over
+    sys_mask  <= '1;
+    sys_cmd   <= CmdPdx;
+    sys_start <= 1'b1;
+    @(posedge clk);
+    sys_start <= 1'b0;
+    @(posedge clk);
+    wait (!sys_busy);
+    @(posedge clk);
+    ready <= 1'b1;
+
+    // Random traffic, refresh, update slots and commits
+    ref_on     = 1'b1;
+    traffic_on = 1'b1;
+    for (int k = 0; k < 5; k++) begin
+      set_gaps($urandom_range(20, 400), $urandom_range(20, 2000));
+      run($urandom_range(8000, 16000));
+      commit(random_pwr(), ($urandom_range(0, 2) == 0) ? NumRanks'($urandom) : cfg.rank_hard);
+    end
+
+    // No work: every rank goes down, soft ranks into self-refresh, and the
+    // low-power handshake runs between refresh slots
+    quiet         = random_pwr();
+    quiet.pd_en   = '1;
+    quiet.sr_en   = '1;
+    quiet.sr_req  = '0;
+    quiet.sr_idle = 20'($urandom_range(100, 400));
+    quiet.lp_en   = 1'b1;
+    soft_ranks    = ~cfg.rank_hard;
+    commit(quiet, cfg.rank_hard);
+    traffic_on = 1'b0;
+    lp_before  = lp_count;
+    foreach (self_before[r]) self_before[r] = self_cycles[r];
+    run(20000);
+    if (lp_count == lp_before) fail("no low-power handshake with every rank idle");
+    for (int r = 0; r < NumRanks; r++) begin
+      if (SelfRefresh && soft_ranks[r] && self_cycles[r] == self_before[r]) begin
+        fail($sformatf("idle soft rank %0d never in self-refresh", r));
+      end
+    end
+
+    // Soft ranks busy a tenth of the time, CKE-low residency per rank
+    traffic_on = 1'b1;
+    set_gaps(0, 600);
+    foreach (low_before[r]) low_before[r] = low_cycles[r];
+    phase_start = cycle;
+    run(40000);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (soft_ranks[r]) begin
+        $display("tb_pwr: soft rank %0d CKE low %0.1f%% of %0d cycles, %0d lines", r,
+                 100.0 * real'(low_cycles[r] - low_before[r]) / real'(cycle - phase_start),
+                 cycle - phase_start, served[r]);
+      end
+    end
+
+    // Wind down
+    traffic_on = 1'b0;
+    wait (pending == '0);
+    run(3000);
+
+    if (pde_count == 0) fail("no power-down entry in the whole run");
+    if (!SelfRefresh && sre_count != 0) fail("self-refresh in a build without it");
+    if (SelfRefresh && drop_count == 0 && soft_ranks != '0) begin
+      fail("no refresh request was dropped in self-refresh");
+    end
+
+    $display("tb_pwr: seed %0d, %0d cycles, hard ranks %b, PHY wakeup up to %0d cycles", seed,
+             cycle, cfg.rank_hard, wake_max);
+    $display("tb_pwr: %0d PDE, %0d SRE, %0d low-power requests, %0d dropped requests", pde_count,
+             sre_count, lp_count, drop_count);
+    $display("tb_pwr: %0d refresh slots (%0d cut), %0d update slots", ref_slots, ref_cuts,
+             ref_updates);
+    $display("tb_pwr: longest power-down exit %0d cycles, %0d with the DFI wakeup", exit_max,
+             exit_lp_max);
+    if (pwr_tb_pkg::failures != 0) begin
+      $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
+    end
+    if (pwr_tb_pkg::failures == 0 && pwr_tb_pkg::errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_pwr: %0d errors, %0d assertion failures", pwr_tb_pkg::errors,
+             pwr_tb_pkg::failures);
+    end
+  end
+
+endmodule

@@ -1,0 +1,1 @@
+../vd_init.sv

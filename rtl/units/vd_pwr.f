@@ -1,0 +1,3 @@
+../vd_pwr_rank.sv
+../vd_pwr_lp.sv
+../vd_pwr.sv

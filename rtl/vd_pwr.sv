@@ -1,0 +1,178 @@
+// =============================================================================
+// vd_pwr.sv : power-down, self-refresh and DFI low power
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_pwr
+  import vd_pkg::*;
+(
+  input logic             clk_i,
+  input logic             rst_ni,
+  // Power settings, rank roles and DFI latencies are read
+  /* verilator lint_off UNUSEDSIGNAL */
+  input vd_reg_pkg::cfg_t cfg_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input logic             ready_i,
+
+  // Refresh and update slots
+  input  maint_req_t [NumRanks-1:0] ref_maint_i,
+  input  logic       [NumRanks-1:0] ref_hold_i,
+  output logic       [NumRanks-1:0] ref_ack_o,
+  input  logic                      upd_open_i,
+
+  // Init player, commit and skip-init
+  input  maint_req_t [NumRanks-1:0] sys_maint_i,
+  input  logic       [NumRanks-1:0] sys_hold_i,
+  output logic       [NumRanks-1:0] sys_ack_o,
+
+  // Arbiter
+  output maint_req_t [NumRanks-1:0] maint_o,
+  output logic       [NumRanks-1:0] hold_o,
+  input  logic       [NumRanks-1:0] maint_ack_i,
+  // Row, column and tag carry nothing for the power state
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  issue_t                    cas_issue_i,
+  input  issue_t                    pa_issue_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  input  logic       [NumRanks-1:0] rank_pending_i,
+
+  // DFI low power
+  output logic       lp_ctrl_req_o,
+  output logic [3:0] lp_ctrl_wakeup_o,
+  input  logic       lp_ctrl_ack_i,
+  output logic       lp_active_o,
+
+  // CKE low per rank
+  output logic [NumRanks-1:0] low_o
+);
+
+  // ===========================================================================
+  // Activity per rank
+  // ===========================================================================
+  logic [NumRanks-1:0] pending_q;
+  logic [NumRanks-1:0] work;
+  logic [NumRanks-1:0] work_q;
+  logic [NumRanks-1:0] act;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      logic cas_here;
+      logic pa_here;
+      cas_here = cas_issue_i.valid && (cas_issue_i.rank == rank_t'(r));
+      pa_here  = pa_issue_i.valid && (pa_issue_i.rank == rank_t'(r));
+      work[r]  = cas_here || (pa_here && pa_issue_i.src != SrcMaint);
+      act[r]   = pa_here && pa_issue_i.cmd == CmdAct;
+    end
+  end
+
+  // The pending work of a rank is an OR over its requestors and the decided
+  // commands arrive late in the cycle, so both are taken a cycle late. A
+  // request that meets a power-down entry waits out the exit.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+      work_q    <= '0;
+    end else begin
+      pending_q <= rank_pending_i;
+      work_q    <= work;
+    end
+  end
+
+  // ===========================================================================
+  // Ranks
+  // ===========================================================================
+  logic [NumRanks-1:0] want;
+  logic                quiet;
+
+  for (genvar r = 0; r < NumRanks; r++) begin : g_rank
+    vd_pwr_rank u_rank (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (ready_i),
+      .pd_en_i    (cfg_i.pwr.pd_en[r]),
+      .sr_allow_i (SelfRefresh && !cfg_i.rank_hard[r]),
+      .sr_en_i    (cfg_i.pwr.sr_en[r]),
+      .sr_req_i   (cfg_i.pwr.sr_req[r]),
+      .pd_idle_i  (cfg_i.pwr.pd_idle),
+      .sr_idle_i  (cfg_i.pwr.sr_idle),
+      .ref_maint_i(ref_maint_i[r]),
+      .ref_hold_i (ref_hold_i[r]),
+      .ref_ack_o  (ref_ack_o[r]),
+      .sys_maint_i(sys_maint_i[r]),
+      .sys_hold_i (sys_hold_i[r]),
+      .sys_ack_o  (sys_ack_o[r]),
+      .maint_o    (maint_o[r]),
+      .hold_o     (hold_o[r]),
+      .maint_ack_i(maint_ack_i[r]),
+      .ack_cmd_i  (pa_issue_i.cmd),
+      .act_i      (act[r]),
+      .work_i     (work_q[r]),
+      .pending_i  (pending_q[r]),
+      .quiet_i    (quiet),
+      .want_o     (want[r]),
+      .low_o      (low_o[r])
+    );
+  end
+
+  // ===========================================================================
+  // DFI low power
+  // ===========================================================================
+  // Drain time before the request, in cycles: the last command through the
+  // DFI pipeline, and the data of the last CAS on the DFI, plus a burst.
+  logic [8:0] write_nck;
+  logic [8:0] read_nck;
+  logic [8:0] data_nck;
+  logic [7:0] drain_d;
+  logic [7:0] drain_q;
+
+  always_comb begin
+    write_nck = 9'(cfg_i.dfi.tphy_wrlat) + 9'(cfg_i.dfi.tphy_wrdata);
+    read_nck  = 9'(cfg_i.dfi.trddata_en) + 9'(cfg_i.dfi.tphy_rdlat);
+    data_nck  = ((write_nck > read_nck) ? write_nck : read_nck) + 9'(2 * BurstBeats);
+    drain_d   = 8'(CmdDelay + 1) + 8'((data_nck + 9'(NumPhases - 1)) >> 2);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= drain_d;
+    end
+  end
+
+  vd_pwr_lp u_lp (
+    .clk_i      (clk_i),
+    .rst_ni     (rst_ni),
+    .ready_i    (ready_i),
+    .lp_en_i    (cfg_i.pwr.lp_en),
+    .lp_wakeup_i(cfg_i.pwr.lp_wakeup),
+    .drain_i    (drain_q),
+    .all_low_i  (&low_o),
+    .want_i     (|want),
+    .work_i     (|rank_pending_i),
+    .upd_open_i (upd_open_i),
+    .req_o      (lp_ctrl_req_o),
+    .wakeup_o   (lp_ctrl_wakeup_o),
+    .ack_i      (lp_ctrl_ack_i),
+    .quiet_o    (quiet),
+    .active_o   (lp_active_o)
+  );
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  for (genvar r = 0; r < NumRanks; r++) begin : g_assert
+    `VD_ASSERT(a_ack_is_maint,
+               maint_ack_i[r] |-> pa_issue_i.valid && pa_issue_i.src == SrcMaint &&
+               pa_issue_i.rank == rank_t'(r),
+               clk_i, rst_ni)
+    `VD_ASSERT(a_ref_ack_asked, ref_ack_o[r] |-> $past(ref_maint_i[r].valid), clk_i, rst_ni)
+    `VD_ASSERT(a_sys_ack_asked, sys_ack_o[r] |-> $past(sys_maint_i[r].valid), clk_i, rst_ni)
+    `VD_ASSERT(a_no_command_in_lp, lp_ctrl_req_o |-> !maint_o[r].valid, clk_i, rst_ni)
+  end
+
+  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_i, clk_i, rst_ni)
+  `VD_ASSERT(a_lp_when_ready, lp_ctrl_req_o |-> ready_i, clk_i, rst_ni)
+
+endmodule

@@ -1,0 +1,307 @@
+// =============================================================================
+// vd_pwr_rank.sv : power state and maintenance request of one rank
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_pwr_rank
+  import vd_pkg::*;
+(
+  input logic clk_i,
+  input logic rst_ni,
+
+  // Settings of the rank
+  input logic        ready_i,
+  input logic        pd_en_i,
+  input logic        sr_allow_i,
+  input logic        sr_en_i,
+  input logic        sr_req_i,
+  input logic [15:0] pd_idle_i,
+  input logic [19:0] sr_idle_i,
+
+  // Requests passed on to the arbiter
+  input  maint_req_t ref_maint_i,
+  input  logic       ref_hold_i,
+  output logic       ref_ack_o,
+  input  maint_req_t sys_maint_i,
+  input  logic       sys_hold_i,
+  output logic       sys_ack_o,
+
+  // Arbiter
+  output maint_req_t maint_o,
+  output logic       hold_o,
+  input  logic       maint_ack_i,
+  input  cmd_e       ack_cmd_i,
+  input  logic       act_i,
+  input  logic       work_i,
+  input  logic       pending_i,
+
+  // Low-power handshake
+  input  logic quiet_i,
+  output logic want_o,
+  output logic low_o
+);
+
+  typedef enum logic [1:0] {
+    PowerUp   = 2'd0,
+    PowerDown = 2'd1,
+    PowerSelf = 2'd2
+  } power_e;
+
+  typedef enum logic [1:0] {
+    TargetUp   = 2'd0,
+    TargetDown = 2'd1,
+    TargetSelf = 2'd2
+  } target_e;
+
+  // Source of the request shown to the arbiter, whose ack comes a cycle later
+  typedef enum logic [1:0] {
+    ShownNone = 2'd0,
+    ShownOwn  = 2'd1,
+    ShownRef  = 2'd2,
+    ShownSys  = 2'd3
+  } shown_e;
+
+  function automatic logic is_exit(input cmd_e cmd);
+    return (cmd == CmdPdx) || (cmd == CmdSrx);
+  endfunction
+
+  // Requests that a rank in self-refresh has no use for
+  function automatic logic self_covers(input cmd_e cmd);
+    return cmd inside {CmdPrea, CmdRef, CmdZqcs, CmdSre, CmdSrx};
+  endfunction
+
+  localparam logic [15:0] PdCountMax = '1;
+  localparam logic [19:0] SrCountMax = '1;
+
+  power_e            power_q;
+  power_e            power_d;
+  logic              own_q;
+  logic              own_d;
+  target_e           target_q;
+  target_e           target_d;
+  shown_e            shown_q;
+  shown_e            shown_d;
+  logic              closed_q;
+  logic              closed_d;
+  logic              owed_q;
+  logic              owed_d;
+  logic              drop_ref_q;
+  logic              drop_sys_q;
+  logic       [15:0] pd_count_q;
+  logic       [19:0] sr_count_q;
+
+  // ===========================================================================
+  // Forwarded request
+  // ===========================================================================
+  // Init and commit requests come first, but an exit from a low state that
+  // the refresh unit entered goes ahead of them, because a commit PREA can
+  // only follow it. Refresh requests wait until the DRAM is initialised.
+  maint_req_t        fwd;
+  logic              ref_exit;
+  logic              fwd_sys;
+  logic              fwd_valid;
+  logic              own_low;
+  logic              foreign;
+  logic              droppable;
+  logic              need;
+  logic              stay;
+  logic              wake;
+  logic              held;
+
+  assign ref_exit  = ready_i && ref_maint_i.valid && is_exit(ref_maint_i.cmd) && low_o;
+  assign fwd_sys   = sys_maint_i.valid && !ref_exit;
+  assign fwd       = fwd_sys ? sys_maint_i : ref_maint_i;
+  assign fwd_valid = fwd_sys || (ready_i && ref_maint_i.valid);
+  assign own_low   = own_q && low_o;
+  assign foreign   = !ready_i || (!own_q && low_o);
+
+  // A rank in its own self-refresh refreshes itself and has every bank
+  // closed, so these requests are acknowledged without a command.
+  assign droppable = ready_i && own_low && (power_q == PowerSelf) && self_covers(fwd.cmd);
+  assign need      = fwd_valid && !droppable;
+
+  always_comb begin
+    unique case (target_q)
+      TargetDown: stay = pd_en_i;
+      TargetSelf: stay = sr_allow_i && (sr_en_i || sr_req_i);
+      default:    stay = 1'b1;
+    endcase
+  end
+
+  // Work and settings do not end a low state while another unit holds the
+  // rank. The update slot may have handed the DFI to the PHY, and the rank
+  // could not be served before the hold ends anyway.
+  assign held = ref_hold_i || sys_hold_i;
+  assign wake = !ready_i || need || ((pending_i || !stay) && !held);
+
+  // ===========================================================================
+  // Request shown to the arbiter
+  // ===========================================================================
+  maint_req_t show;
+  shown_e     show_src;
+
+  function automatic maint_req_t own_req(input cmd_e cmd);
+    maint_req_t req;
+    req       = '0;
+    req.valid = 1'b1;
+    req.cmd   = cmd;
+    return req;
+  endfunction
+
+  always_comb begin
+    show     = '0;
+    show_src = ShownNone;
+
+    if (foreign || power_q == PowerUp) begin
+      if (fwd_valid) begin
+        show     = fwd;
+        show_src = fwd_sys ? ShownSys : ShownRef;
+      end else if (!foreign && !wake && target_q == TargetDown) begin
+        show     = own_req(CmdPde);
+        show_src = ShownOwn;
+      end else if (!foreign && !wake && target_q == TargetSelf) begin
+        show     = own_req(!closed_q ? CmdPrea : owed_q ? CmdRef : CmdSre);
+        show_src = ShownOwn;
+      end
+    end else if (power_q == PowerDown) begin
+      if (wake || target_q != TargetDown) begin
+        show     = own_req(CmdPdx);
+        show_src = ShownOwn;
+      end
+    end else if (wake || target_q != TargetSelf) begin
+      show     = own_req(CmdSrx);
+      show_src = ShownOwn;
+    end
+  end
+
+  // Nothing goes to the arbiter while the low-power handshake runs
+  assign want_o  = show.valid;
+  assign maint_o = quiet_i ? show : '0;
+  assign shown_d = quiet_i ? show_src : ShownNone;
+
+  // ===========================================================================
+  // Holds and acknowledges
+  // ===========================================================================
+  // The hold reaches the arbiter's decision, so it comes from state alone. It
+  // drops a cycle after a wake that meets an entry not yet issued.
+  logic own_hold;
+
+  assign own_hold  = ready_i && (own_low || (power_q == PowerUp && target_q != TargetUp));
+  assign hold_o    = own_hold || ref_hold_i || sys_hold_i;
+  assign ref_ack_o = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
+  assign sys_ack_o = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
+  assign low_o     = (power_q != PowerUp);
+
+  // ===========================================================================
+  // Next state
+  // ===========================================================================
+  logic entry_ok;
+  logic down_due;
+  logic self_due;
+  logic idle;
+
+  assign idle     = !pending_i && !work_i;
+  assign entry_ok = ready_i && idle && !fwd_valid && !held && (power_q == PowerUp || own_low);
+  assign down_due = pd_en_i && (pd_count_q >= pd_idle_i);
+  assign self_due = sr_allow_i && (sr_req_i || (sr_en_i && (sr_count_q >= sr_idle_i)));
+
+  always_comb begin
+    power_d  = power_q;
+    own_d    = own_q;
+    closed_d = closed_q;
+    owed_d   = owed_q;
+
+    // CKE follows every issued command of the rank, whoever asked for it
+    if (maint_ack_i) begin
+      unique case (ack_cmd_i)
+        CmdPde: begin
+          power_d = PowerDown;
+          own_d   = (shown_q == ShownOwn);
+        end
+        CmdSre: begin
+          power_d = PowerSelf;
+          own_d   = (shown_q == ShownOwn);
+        end
+        CmdPdx, CmdSrx: begin
+          power_d = PowerUp;
+          own_d   = 1'b0;
+        end
+        default: ;
+      endcase
+      if (ack_cmd_i inside {CmdPrea, CmdRef, CmdSre}) closed_d = 1'b1;
+
+      // A rank needs one REF between a self-refresh exit and the next entry
+      if (ack_cmd_i == CmdSrx) owed_d = 1'b1;
+      if (ack_cmd_i == CmdRef) owed_d = 1'b0;
+    end
+    if (act_i) closed_d = 1'b0;
+
+    target_d = target_q;
+    if (wake) begin
+      target_d = TargetUp;
+    end else if (entry_ok && self_due) begin
+      target_d = TargetSelf;
+    end else if (entry_ok && down_due && target_q == TargetUp && power_q == PowerUp) begin
+      target_d = TargetDown;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      // CKE is low out of reset and belongs to the init sequence
+      power_q    <= PowerDown;
+      own_q      <= 1'b0;
+      target_q   <= TargetUp;
+      shown_q    <= ShownNone;
+      closed_q   <= 1'b1;
+      owed_q     <= 1'b0;
+      drop_ref_q <= 1'b0;
+      drop_sys_q <= 1'b0;
+      pd_count_q <= '0;
+      sr_count_q <= '0;
+    end else begin
+      power_q    <= power_d;
+      own_q      <= own_d;
+      target_q   <= target_d;
+      shown_q    <= shown_d;
+      closed_q   <= closed_d;
+      owed_q     <= owed_d;
+      // A request seen in the cycle of its ack is stale
+      drop_sys_q <= droppable && fwd_sys && !sys_ack_o;
+      drop_ref_q <= droppable && !fwd_sys && ref_maint_i.valid && !ref_ack_o;
+
+      if (!idle) begin
+        pd_count_q <= '0;
+        sr_count_q <= '0;
+      end else begin
+        if (pd_count_q != PdCountMax) pd_count_q <= pd_count_q + 16'd1;
+        if (sr_count_q != SrCountMax) sr_count_q <= sr_count_q + 20'd1;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  logic own_shown;
+  logic exit_shown;
+
+  assign own_shown  = maint_o.valid && shown_d == ShownOwn;
+  assign exit_shown = maint_o.valid && is_exit(maint_o.cmd);
+
+  `VD_ASSERT(a_ack_was_shown, maint_ack_i |-> shown_q != ShownNone, clk_i, rst_ni)
+  `VD_ASSERT(a_one_ack, !(ref_ack_o && sys_ack_o), clk_i, rst_ni)
+  `VD_ASSERT(a_drop_in_self, drop_ref_q || drop_sys_q |-> $past(power_q == PowerSelf && own_q),
+             clk_i, rst_ni)
+  `VD_ASSERT(a_hold_while_low, ready_i && own_low |-> hold_o, clk_i, rst_ni)
+  `VD_ASSERT(a_own_only_low, own_q |-> power_q != PowerUp, clk_i, rst_ni)
+  `VD_ASSERT(a_own_exit_when_low, own_shown && exit_shown |-> power_q != PowerUp, clk_i, rst_ni)
+  `VD_ASSERT(a_command_when_up, maint_o.valid && !exit_shown && !foreign |-> power_q == PowerUp,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_ref_before_self, own_shown && maint_o.cmd == CmdSre |-> !owed_q, clk_i, rst_ni)
+  `VD_ASSERT(a_self_entry_allowed, own_shown && maint_o.cmd == CmdSre |-> sr_allow_i, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_maint_known, maint_o.valid, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
+
+endmodule
