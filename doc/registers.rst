@@ -48,6 +48,9 @@ domain, as the following table gives. PRDATA is zero whenever PSLVERR is set.
        is set
      - 1
      - None
+   * - Access to the init table (0x400 to 0x5FC) while the init player runs
+     - 1
+     - None
    * - Any access while the core domain is in reset, or within two pclk_i
        cycles of its release
      - 1
@@ -296,8 +299,9 @@ is then taken before COMMIT.
      - INIT_START
      - WO
      - 0
-     - Start the init table player. The player is not part of this release
-       and the bit has no effect.
+     - Start the init table player (section 8.9). Ignored while STATUS.BUSY,
+       STATUS.INIT_BUSY or STATUS.INIT_DONE is set, and when SKIP_INIT is set
+       in the same write.
    * - 2
      - SKIP_INIT
      - WO
@@ -338,12 +342,13 @@ STATUS shows the commit and init sequencers.
      - INIT_BUSY
      - RO
      - 0
-     - The skip-init sequence is running
+     - The init player or the skip-init sequence is running
    * - 2
      - INIT_DONE
      - RO
      - 0
-     - The DRAM is initialised. Cleared only by a core reset.
+     - The DRAM is initialised, by the init player or by skip-init. Cleared
+       only by a core reset.
    * - 3
      - STOP
      - RO
@@ -409,7 +414,7 @@ occurs in the cycle of its W1C write stays set.
      - INIT
      - W1C / RW
      - 0
-     - The end of the skip-init sequence
+     - The end of the init player or of the skip-init sequence
    * - 31:6
      - Reserved
      - RO
@@ -489,9 +494,10 @@ checked.
 8.5 Skip-init
 -------------
 
-In this release the DRAM is started with CTRL.SKIP_INIT. The write sets
-STATUS.INIT_BUSY and drives the DFI reset output high. A CKE-high command
-(power-down exit) is then issued to every rank, one rank at a time from rank 0.
+Firmware that finds the DRAM already initialised starts the controller with
+CTRL.SKIP_INIT instead of the init player. The write sets STATUS.INIT_BUSY and
+drives the DFI reset output high. A CKE-high command (power-down exit) is then
+issued to every rank, one rank at a time from rank 0.
 After the last one STATUS.INIT_BUSY clears, STATUS.INIT_DONE is set and
 IRQ_STATUS.INIT is set. While the sequence issues a command to a rank, normal
 traffic to that rank is held. A commit written during the sequence waits for
@@ -1074,5 +1080,111 @@ register to zero.
 
 The init table has 64 entries of two 32-bit words, at 0x400 + 8 e for word 0
 and 0x404 + 8 e for word 1. It is stored in a RAM with no reset, so an entry
-reads back undefined until it has been written. The table is kept for the init
-player, which is not part of this release.
+reads back undefined until it has been written. CTRL.INIT_START plays it, so
+no mode register value is fixed in the controller.
+
+8.9.1 Entry layout
+~~~~~~~~~~~~~~~~~~
+
+The fields of an entry are given below. Bits not listed are ignored.
+
+.. list-table:: INITe_0 (0x400 + 8 e) and INITe_1 (0x404 + 8 e)
+   :header-rows: 1
+   :widths: 14 10 14 62
+
+   * - Register
+     - Bits
+     - Name
+     - Description
+   * - INITe_0
+     - 2:0
+     - OP
+     - Operation of the entry (table below)
+   * - INITe_0
+     - 7:4
+     - RANKS
+     - Ranks that take the command, bit r for rank r
+   * - INITe_0
+     - 8
+     - LEVEL
+     - Value of the DFI reset output after a Reset entry
+   * - INITe_0
+     - 18:16
+     - MR
+     - Mode register of an MRS entry, 0 to 6
+   * - INITe_1
+     - 23:0
+     - WAIT
+     - Cycles of a Wait entry
+   * - INITe_1
+     - 13:0
+     - VALUE
+     - Mode register value of an MRS entry, driven on A13 to A0
+
+The operations are listed below. A command entry with RANKS zero issues
+nothing and is passed over.
+
+.. list-table:: Operations
+   :header-rows: 1
+   :widths: 8 12 80
+
+   * - OP
+     - Name
+     - Action
+   * - 0
+     - End
+     - The table ends here
+   * - 1
+     - Wait
+     - The next entry starts at least WAIT cycles later
+   * - 2
+     - Reset
+     - The DFI reset output takes LEVEL
+   * - 3
+     - Cke
+     - CKE rises on the ranks of RANKS (a power-down exit command)
+   * - 4
+     - Mrs
+     - MRS to mode register MR with VALUE, BG0, BA1 and BA0 carrying MR
+   * - 5
+     - Zqcl
+     - ZQCL
+   * - 6
+     - Prea
+     - PREA
+   * - 7
+     - Ref
+     - REF
+
+8.9.2 Sequence
+~~~~~~~~~~~~~~
+
+The player first waits until dfi_init_complete is high, which ends the PHY's
+own power-up initialisation. It then raises dfi_init_start and holds it until
+dfi_init_complete has fallen and risen again. The PHY must answer
+dfi_init_start in this way.
+
+The entries are then played from entry 0, one at a time, up to the first End
+entry or to the end of entry 63. A command entry issues its command to every
+rank of RANKS, each through that rank's maintenance request, and the next
+entry starts once every one of them has been issued. The arbiter spaces the
+commands by the active timing set (tMRD, tMOD, tXP, tRFC), so the timing set
+must be committed before CTRL.INIT_START. Intervals that the timing set does
+not hold, such as the reset and CKE waits, tXPR, tZQinit and tDLLK, need Wait
+entries. Every rank is held from INIT_START to the end of the sequence.
+
+After the table the player lets its last command reach the DFI and samples
+dfi_phymstr_req five cycles after the last entry ends. A PHY that trains the DRAM must
+raise the request before this point, and the table should end with a Wait
+entry long enough for it. When the request is up, the player issues PREA to
+every rank that took a Cke entry. When dfi_phymstr_state_sel asks for
+self-refresh, it then issues SRE to the same ranks. Once these commands are on
+the DFI it raises dfi_phymstr_ack and holds it until the PHY drops its
+request, and then issues SRX to the ranks it put into self-refresh. A request that asks for
+self-refresh in BUILD=min is not acknowledged, and the sequence ends as if the
+PHY had not asked. When the request is down, the sequence ends at once.
+
+At the end STATUS.INIT_BUSY clears, STATUS.INIT_DONE is set and
+IRQ_STATUS.INIT is set. While the player runs it reads the table itself, and
+an APB access to the table is refused with PSLVERR. A commit written during
+the sequence waits for its end before its PREA step.

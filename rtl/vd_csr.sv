@@ -35,6 +35,14 @@ module vd_csr
   input  logic       [NumRanks-1:0] maint_ack_i,
   output logic       [NumRanks-1:0] hold_o,
   output logic                      dram_reset_n_o,
+  output logic                      dram_ready_o,
+
+  // Init player
+  output logic                               init_start_o,
+  input  logic                               init_busy_i,
+  input  logic                               init_done_i,
+  input  logic [$clog2(2 * InitEntries)-1:0] init_rd_addr_i,
+  output logic [                       31:0] init_rd_data_o,
 
   // Events
   input  decerr_log_t [NumPorts-1:0] decerr_i,
@@ -223,6 +231,9 @@ module vd_csr
   logic                init_end;
   logic                ctrl_we;
   logic                cnt_clear;
+  logic                dram_busy;
+  logic                dram_ready;
+  logic                player_done_q;
 
   assign exec_write = exec && acc_q.write;
 
@@ -255,6 +266,8 @@ module vd_csr
     .copy_o        (copy),
     .commit_i      (ctrl_we && wdata_q[CtrlCommit]),
     .skip_init_i   (ctrl_we && wdata_q[CtrlSkipInit]),
+    .player_busy_i (init_busy_i),
+    .player_done_i (init_done_i),
     .stop_o        (stop_o),
     .drained_i     (drained_i),
     .maint_o       (maint_o),
@@ -268,6 +281,24 @@ module vd_csr
     .commit_end_o  (commit_end),
     .init_end_o    (init_end)
   );
+
+  // ===========================================================================
+  // Init player start and state
+  // ===========================================================================
+  // SKIP_INIT in the same write wins, and either sequence starts only once
+  assign dram_busy = init_busy || init_busy_i;
+  assign dram_ready = init_done || init_done_i;
+  assign dram_ready_o = dram_ready;
+  assign init_start_o = ctrl_we && wdata_q[CtrlInitStart] && !wdata_q[CtrlSkipInit]
+                     && !commit_busy && !dram_busy && !dram_ready;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      player_done_q <= 1'b0;
+    end else begin
+      player_done_q <= init_done_i;
+    end
+  end
 
   vd_csr_log u_log (
     .clk_i         (clk_i),
@@ -287,29 +318,44 @@ module vd_csr
   // ===========================================================================
   // Init table, read in the decode cycle and written in the next
   // ===========================================================================
+  // The player owns the RAM port while it runs. An APB access to the table
+  // that finds it running at decode or execution is refused.
   logic                     init_sel;
   logic                     init_read;
   logic                     init_write;
+  logic                     init_lock_q;
+  logic                     init_locked;
   logic [InitAddrWidth-1:0] init_addr;
   logic [             31:0] init_rdata;
 
   assign init_sel = word_q >= WordInit && word_q < WordInitEnd;
-  assign init_read  = (acc_state_q == AccDecode)
+  assign init_read  = (acc_state_q == AccDecode) && !init_busy_i
                    && acc_q.addr[15:2] >= WordInit && acc_q.addr[15:2] < WordInitEnd;
-  assign init_write = exec_write && init_sel;
-  assign init_addr = InitAddrWidth'(acc_q.addr[15:2] - WordInit);
+  assign init_locked = init_lock_q || init_busy_i;
+  assign init_write = exec_write && init_sel && !init_locked;
+  assign init_addr = init_busy_i ? init_rd_addr_i : InitAddrWidth'(acc_q.addr[15:2] - WordInit);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      init_lock_q <= 1'b0;
+    end else if (acc_state_q == AccDecode) begin
+      init_lock_q <= init_busy_i;
+    end
+  end
 
   vd_ram_1rw #(
     .Depth(InitWords),
     .Width(32)
   ) u_init_table (
     .clk_i  (clk_i),
-    .req_i  (init_read || init_write),
+    .req_i  (init_busy_i || init_read || init_write),
     .we_i   (init_write),
     .addr_i (init_addr),
     .wdata_i((init_rdata & ~wmask) | wdata_q),
     .rdata_o(init_rdata)
   );
+
+  assign init_rd_data_o = init_rdata;
 
   // ===========================================================================
   // Interrupts
@@ -331,7 +377,7 @@ module vd_csr
     irq_set[IrqEccUe]  = ecc_i.valid && ecc_i.uncorrectable && cfg_o.ecc.ue_irq_en;
     irq_set[IrqRdSync] = rd_sync_loss_i;
     irq_set[IrqCommit] = commit_end;
-    irq_set[IrqInit]   = init_end;
+    irq_set[IrqInit]   = init_end || (init_done_i && !player_done_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -362,8 +408,8 @@ module vd_csr
   always_comb begin
     status      = '0;
     status[0]   = commit_busy;
-    status[1]   = init_busy;
-    status[2]   = init_done;
+    status[1]   = dram_busy;
+    status[2]   = dram_ready;
     status[3]   = stop_o;
     status[7:4] = commit_code;
   end
@@ -377,7 +423,8 @@ module vd_csr
     end else if (log_hit) begin
       rdata = log_rdata;
     end else if (init_sel) begin
-      rdata = init_rdata;
+      rdata = init_locked ? '0 : init_rdata;
+      err   = init_locked;
     end else begin
       unique case (word_q)
         WordId:        rdata = IdValue;
@@ -405,5 +452,7 @@ module vd_csr
   `VD_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_cfg_known, cfg_o, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_reset_n_known, dram_reset_n_o, clk_i, rst_ni)
+  `VD_ASSERT(a_one_init_sequence, !(init_busy && init_busy_i), clk_i, rst_ni)
+  `VD_ASSERT(a_no_table_write_in_init, !(init_write && init_busy_i), clk_i, rst_ni)
 
 endmodule

@@ -20,9 +20,11 @@ module vd_csr_commit
   input  logic [NumRanks-1:0] rank_hard_i,
   output logic                copy_o,
 
-  // Requests from CTRL
+  // Requests from CTRL, and the state of the init player
   input logic commit_i,
   input logic skip_init_i,
+  input logic player_busy_i,
+  input logic player_done_i,
 
   // Quiesce and maintenance
   output logic                      stop_o,
@@ -113,6 +115,7 @@ module vd_csr_commit
   rank_t                        rank_d;
   rank_t                        rank_q;
   logic                         start;
+  logic                         prea_free;
   logic                         walk_busy;
   logic                         walk_start;
   logic          [NumRanks-1:0] walk_mask;
@@ -124,7 +127,10 @@ module vd_csr_commit
   commit_code_e                 code_q;
   logic                         stop_q;
 
-  assign start = commit_i && (state_q == CommitIdle);
+  assign start     = commit_i && (state_q == CommitIdle);
+
+  // Neither init sequence may be issuing commands during the PREA walk
+  assign prea_free = !walk_busy && !init_busy_q && !player_busy_i;
 
   always_comb begin
     first_fail = CommitOk;
@@ -176,7 +182,7 @@ module vd_csr_commit
       CommitDecide:    state_d = (first_fail != CommitOk) ? CommitIdle : CommitStop;
       CommitStop:      state_d = CommitDrain;
       CommitDrain:     state_d = drained_i ? CommitPreaStart : CommitDrain;
-      CommitPreaStart: state_d = (!walk_busy && !init_busy_q) ? CommitPreaWait : CommitPreaStart;
+      CommitPreaStart: state_d = prea_free ? CommitPreaWait : CommitPreaStart;
       CommitPreaWait:  state_d = walk_busy ? CommitPreaWait : CommitCopy;
       CommitCopy:      state_d = CommitIdle;
       default:         state_d = CommitIdle;
@@ -370,7 +376,8 @@ module vd_csr_commit
   logic init_start;
   logic dram_reset_n_q;
 
-  assign init_start = skip_init_i && !busy_o && !init_busy_q && !init_done_q && !walk_busy;
+  assign init_start = skip_init_i && !busy_o && !init_busy_q && !init_done_q && !walk_busy
+                   && !player_busy_i && !player_done_i;
   assign init_end_o = init_busy_q && !walk_busy;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -405,7 +412,7 @@ module vd_csr_commit
   // Precharge the ranks the old configuration may have left rows open in.
   // Nothing can be open before the DRAM has been initialised.
   assign walk_start = init_start || (state_q == CommitPreaStart && state_d == CommitPreaWait);
-  assign walk_mask  = init_start ? '1 : (rank_hard_i & {NumRanks{init_done_q}});
+  assign walk_mask  = init_start ? '1 : (rank_hard_i & {NumRanks{init_done_q || player_done_i}});
   assign walk_cmd   = init_start ? CmdPdx : CmdPrea;
   assign walk_busy  = (walk_mask_q != '0);
 

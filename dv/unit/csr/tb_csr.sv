@@ -122,6 +122,12 @@ module tb_csr;
   lat_event_t                 lat;
   issue_t                     cas_issue;
   logic                       irq;
+  logic                       dram_ready;
+  logic                       player_start;
+  logic                       player_busy = 1'b0;
+  logic                       player_done = 1'b0;
+  logic        [         6:0] player_addr = '0;
+  logic        [        31:0] player_data;
 
   vd_csr u_dut (
     .pclk_i        (pclk),
@@ -145,6 +151,12 @@ module tb_csr;
     .maint_ack_i   (maint_ack),
     .hold_o        (hold),
     .dram_reset_n_o(dram_reset_n),
+    .dram_ready_o  (dram_ready),
+    .init_start_o  (player_start),
+    .init_busy_i   (player_busy),
+    .init_done_i   (player_done),
+    .init_rd_addr_i(player_addr),
+    .init_rd_data_o(player_data),
     .decerr_i      (decerr),
     .ecc_i         (ecc),
     .rd_sync_loss_i(rd_sync_loss),
@@ -1566,6 +1578,123 @@ module tb_csr;
     end
   endtask
 
+  // Init player start, table port and the state it reports. The testbench
+  // plays the player's part.
+  int unsigned player_starts = 0;
+
+  always @(posedge clk) begin
+    if (rst_core_n && player_start) player_starts++;
+  end
+
+  task automatic core_reset_quiet();
+    int unsigned refused;
+    rst_raw_n = 1'b0;
+    repeat (4) @(posedge clk);
+    player_busy = 1'b0;
+    player_done = 1'b0;
+    rst_raw_n   = 1'b1;
+    wait_core_alive(20, refused);
+    shadow_regs.delete();
+    active_model    = '0;
+    init_done_model = 0;
+    clear_expected_counts();
+  endtask
+
+  task automatic test_init_player();
+    logic        [31:0] table_model[int];
+    logic        [31:0] data;
+    int unsigned        starts;
+    int                 code;
+    int                 a;
+
+    core_reset_quiet();
+    repeat (12) begin
+      a              = $urandom_range(0, 2 * InitEntries - 1);
+      table_model[a] = $urandom;
+      wr(RegInitTable + 16'(4 * a), table_model[a]);
+    end
+    wr(RegIrqEnable, 32'h1 << IrqInit);
+    check(!dram_ready, "DRAM ready before any init sequence");
+    program_cfg(base_cfg());
+    commit_and_check(code, "commit before the init player");
+
+    // One start pulse, then the player runs
+    starts = player_starts;
+    wr(RegCtrl, 32'h1 << CtrlInitStart);
+    repeat (4) @(posedge clk);
+    check(player_starts == starts + 1, $sformatf(
+          "INIT_START gave %0d start pulses", player_starts - starts));
+    @(posedge clk);
+    player_busy <= 1'b1;
+    @(posedge clk);
+    rd(RegStatus, data);
+    check(data[2:1] == 2'b01, $sformatf("STATUS while the player runs 0x%08h", data));
+
+    // The table belongs to the player, and neither sequence starts again
+    maint_log.delete();
+    foreach (table_model[w]) begin
+      rd(RegInitTable + 16'(4 * w), data, 1'b1);
+      wr(RegInitTable + 16'(4 * w), ~table_model[w], 4'hF, 1'b1);
+      break;
+    end
+    wr(RegCtrl, 32'h1 << CtrlInitStart);
+    wr(RegCtrl, 32'h1 << CtrlSkipInit);
+    repeat (20) @(posedge clk);
+    check(player_starts == starts + 1, "INIT_START taken while the player runs");
+    check(maint_log.size() == 0 && dram_reset_n == 1'b0, "SKIP_INIT taken while the player runs");
+    foreach (table_model[w]) begin
+      @(posedge clk);
+      player_addr <= 7'(w);
+      @(posedge clk);
+      player_addr <= 7'($urandom);
+      @(negedge clk);
+      check(player_data === table_model[w], $sformatf(
+            "table word %0d on the player port 0x%08h, expected 0x%08h",
+            w,
+            player_data,
+            table_model[w]
+            ));
+    end
+
+    // A commit waits for the player before its PREA step, which then covers
+    // every hard rank
+    init_done_model = 1;
+    fork
+      commit_and_check(code, "commit across the init player");
+      begin
+        repeat (300) @(posedge clk);
+        check(stop == 1'b1, "commit did not reach its quiesce while the player ran");
+        check(maint_log.size() == 0, "commit issued PREA while the player ran");
+        player_busy <= 1'b0;
+        player_done <= 1'b1;
+      end
+    join
+    check(irq == 1'b1, "irq_o not raised at the end of the player");
+    rd(RegIrqStatus, data);
+    check(data[IrqInit], "IRQ_STATUS.INIT not set by the player");
+    wr(RegIrqStatus, 32'h1 << IrqInit);
+    wr(RegIrqEnable, 32'h0);
+    rd(RegStatus, data);
+    check(data[2:1] == 2'b10, $sformatf("STATUS after the player 0x%08h", data));
+    check(dram_ready, "DRAM not ready after the player");
+    foreach (table_model[w]) begin
+      rd_check(RegInitTable + 16'(4 * w), table_model[w], "init table after the player");
+    end
+    wr(RegCtrl, 32'h1 << CtrlInitStart);
+    repeat (20) @(posedge clk);
+    check(player_starts == starts + 1, "INIT_START taken after the DRAM was initialised");
+
+    // SKIP_INIT in the same write wins
+    core_reset_quiet();
+    starts = player_starts;
+    maint_log.delete();
+    wr(RegCtrl, (32'h1 << CtrlInitStart) | (32'h1 << CtrlSkipInit));
+    repeat (200) @(posedge clk);
+    check(player_starts == starts, "INIT_START taken together with SKIP_INIT");
+    check(maint_log.size() == NumRanks && dram_ready, "skip-init did not run");
+    init_done_model = 1;
+  endtask
+
   // Time into an access at which a reset lands, anywhere from its setup phase
   // to its last wait state
   function automatic real reset_delay();
@@ -1759,6 +1888,7 @@ module tb_csr;
     repeat (100) @(posedge clk);
     init_done_model = 1;
     commit_and_check(code, "commit after core resets");
+    test_init_player();
 
     $display("tb_csr: largest APB wait %0d pclk cycles", apb_master.max_waits);
     finish_test();
