@@ -12,4 +12,7 @@ pkg/vd_reg_pkg.sv
 -F units/vd_dp.f
 -F units/vd_dfi.f
 -F units/vd_csr.f
+-F units/vd_ref.f
+-F units/vd_pwr.f
+-F units/vd_init.f
 vd_ddrc.sv

@@ -61,8 +61,16 @@ module vd_ddrc
   logic                          drained;
   maint_req_t [NumRanks-1:0]     csr_maint;
   logic [NumRanks-1:0]           csr_hold;
+  logic [NumRanks-1:0]           csr_ack;
   logic [NumRanks-1:0]           maint_ack;
   logic                          dram_reset_n;
+  logic                          csr_reset_n;
+  logic                          dram_ready;
+  logic                          init_start;
+  logic                          init_busy;
+  logic                          init_done;
+  logic [$clog2(2 * vd_reg_pkg::InitEntries)-1:0] init_rd_addr;
+  logic [31:0]                   init_rd_data;
   decerr_log_t [NumPorts-1:0]    decerr_log;
   ecc_log_t                      ecc_log;
   logic                          rd_sync_loss;
@@ -89,9 +97,15 @@ module vd_ddrc
     .stop_o        (ports_stop),
     .drained_i     (drained),
     .maint_o       (csr_maint),
-    .maint_ack_i   (maint_ack),
+    .maint_ack_i   (csr_ack),
     .hold_o        (csr_hold),
-    .dram_reset_n_o(dram_reset_n),
+    .dram_reset_n_o(csr_reset_n),
+    .dram_ready_o  (dram_ready),
+    .init_start_o  (init_start),
+    .init_busy_i   (init_busy),
+    .init_done_i   (init_done),
+    .init_rd_addr_i(init_rd_addr),
+    .init_rd_data_o(init_rd_data),
     .decerr_i      (decerr_log),
     .ecc_i         (ecc_log),
     .rd_sync_loss_i(rd_sync_loss),
@@ -195,6 +209,137 @@ module vd_ddrc
   assign soft_cas = '0;
   assign soft_pa  = '0;
 
+  // ===========================================================================
+  // Init player
+  // ===========================================================================
+  maint_req_t [NumRanks-1:0]     init_maint;
+  logic [NumRanks-1:0]           init_hold;
+  logic [NumRanks-1:0]           init_ack;
+  logic                          init_reset_n;
+  logic                          init_dfi_start;
+  logic                          init_phymstr_ack;
+
+  vd_init u_init (
+    .clk_i         (clk_i),
+    .rst_ni        (rst_core_n),
+    .start_i       (init_start),
+    .busy_o        (init_busy),
+    .done_o        (init_done),
+    .table_addr_o  (init_rd_addr),
+    .table_data_i  (init_rd_data),
+    .maint_o       (init_maint),
+    .maint_ack_i   (init_ack),
+    .hold_o        (init_hold),
+    .dram_reset_n_o(init_reset_n),
+    .dfi_i         (dfi_i),
+    .init_start_o  (init_dfi_start),
+    .phymstr_ack_o (init_phymstr_ack)
+  );
+
+  // Only one of skip-init and the player runs, and a commit PREA waits for
+  // either, so the register file and the player never ask together.
+  maint_req_t [NumRanks-1:0]     sys_maint;
+  logic [NumRanks-1:0]           sys_hold;
+  logic [NumRanks-1:0]           sys_ack;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      sys_maint[r] = init_maint[r].valid ? init_maint[r] : csr_maint[r];
+      init_ack[r]  = sys_ack[r] && init_maint[r].valid;
+      csr_ack[r]   = sys_ack[r] && !init_maint[r].valid;
+    end
+  end
+
+  assign sys_hold     = init_hold | csr_hold;
+  assign dram_reset_n = csr_reset_n || init_reset_n;
+
+  // ===========================================================================
+  // Refresh and update slots
+  // ===========================================================================
+  // Refresh and the update slot start once the DRAM is initialised
+  vd_reg_pkg::cfg_t              ref_cfg;
+  maint_req_t [NumRanks-1:0]     ref_maint;
+  logic [NumRanks-1:0]           ref_hold;
+  logic [NumRanks-1:0]           ref_ack;
+  logic [NumRanks:0]             ref_slot;
+  logic                          ref_idle;
+  logic                          ref_ctrlupd_req;
+  logic                          ref_phyupd_ack;
+  logic                          ref_phymstr_ack;
+
+  always_comb begin
+    ref_cfg = cfg;
+    if (!dram_ready) begin
+      ref_cfg.refresh.ref_en   = 1'b0;
+      ref_cfg.refresh.upd_slot = '0;
+    end
+  end
+
+  vd_ref u_ref (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_core_n),
+    .cfg_i        (ref_cfg),
+    .maint_o      (ref_maint),
+    .maint_ack_i  (ref_ack),
+    .hold_o       (ref_hold),
+    .soft_busy_i  ('0),
+    .dfi_i        (dfi_i),
+    .ctrlupd_req_o(ref_ctrlupd_req),
+    .phyupd_ack_o (ref_phyupd_ack),
+    .phymstr_ack_o(ref_phymstr_ack),
+    .slot_o       (ref_slot),
+    .idle_o       (ref_idle)
+  );
+
+  // ===========================================================================
+  // Power
+  // ===========================================================================
+  maint_req_t [NumRanks-1:0]     pwr_maint;
+  logic [NumRanks-1:0]           pwr_hold;
+  logic [NumRanks-1:0]           rank_pending;
+  // Power state for observation only, nothing in the core acts on it
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumRanks-1:0]           rank_low;
+  logic                          lp_req;
+  logic [3:0]                    lp_wakeup;
+  logic                          lp_active;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Work of a rank: a line at a hard port's map or a request in the front end
+  always_comb begin
+    rank_pending = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (cfg.port[p].enable && cfg.port[p].hard && (hard_busy[p] || hard_req_valid[p])) begin
+        rank_pending[cfg.port[p].rank] = 1'b1;
+      end
+    end
+  end
+
+  vd_pwr u_pwr (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_core_n),
+    .cfg_i           (cfg),
+    .ready_i         (dram_ready),
+    .ref_maint_i     (ref_maint),
+    .ref_hold_i      (ref_hold),
+    .ref_ack_o       (ref_ack),
+    .upd_open_i      (ref_slot[NumRanks]),
+    .sys_maint_i     (sys_maint),
+    .sys_hold_i      (sys_hold),
+    .sys_ack_o       (sys_ack),
+    .maint_o         (pwr_maint),
+    .hold_o          (pwr_hold),
+    .maint_ack_i     (maint_ack),
+    .cas_issue_i     (cas_issue),
+    .pa_issue_i      (pa_issue),
+    .rank_pending_i  (rank_pending),
+    .lp_ctrl_req_o   (lp_req),
+    .lp_ctrl_wakeup_o(lp_wakeup),
+    .lp_ctrl_ack_i   (dfi_i.lp_ctrl_ack),
+    .lp_active_o     (lp_active),
+    .low_o           (rank_low)
+  );
+
   vd_arb u_arb (
     .clk_i        (clk_i),
     .rst_ni       (rst_core_n),
@@ -202,8 +347,8 @@ module vd_ddrc
     .hard_i       (hard_head),
     .soft_cas_i   (soft_cas),
     .soft_pa_i    (soft_pa),
-    .maint_i      (csr_maint),
-    .hold_i       (csr_hold),
+    .maint_i      (pwr_maint),
+    .hold_i       (pwr_hold),
     .maint_ack_o  (maint_ack),
     .rd_block_i   (rd_block),
     .cas_issue_o  (cas_issue),
@@ -239,14 +384,13 @@ module vd_ddrc
   // ===========================================================================
   vd_dfi_pkg::dfi_ctl_t          dfi_ctl;
 
-  // Status, update, PHY master and low-power groups idle in this build
   assign dfi_ctl = '{
-    init_start:       1'b0,
-    ctrlupd_req:      1'b0,
-    phyupd_ack:       1'b0,
-    phymstr_ack:      1'b0,
-    lp_ctrl_req:      1'b0,
-    lp_ctrl_wakeup:   4'd0,
+    init_start:       init_dfi_start,
+    ctrlupd_req:      ref_ctrlupd_req,
+    phyupd_ack:       ref_phyupd_ack,
+    phymstr_ack:      ref_phymstr_ack || init_phymstr_ack,
+    lp_ctrl_req:      lp_req,
+    lp_ctrl_wakeup:   lp_wakeup,
     dram_clk_disable: 1'b0
   };
 
@@ -269,7 +413,7 @@ module vd_ddrc
   // ===========================================================================
   // Quiesce
   // ===========================================================================
-  assign drained = (&port_idle) && !(|hard_busy) && dp_idle;
+  assign drained = (&port_idle) && !(|hard_busy) && dp_idle && ref_idle;
 
   `VD_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
   `VD_ASSERT(a_hard_cas_on_hard_rank,
