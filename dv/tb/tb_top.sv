@@ -1,0 +1,149 @@
+// =============================================================================
+// tb_top.sv : controller testbench top
+// =============================================================================
+
+module tb_top;
+
+  import vd_pkg::*;
+  import vd_axi_pkg::*;
+  import vd_dfi_pkg::*;
+  import vd_reg_pkg::*;
+  import vd_ref_pkg::*;
+
+  // ===========================================================================
+  // Clocks and resets
+  // ===========================================================================
+  localparam realtime ClkPeriod = 2.5ns;
+  localparam realtime PclkPeriod = 9.7ns;
+
+  logic clk;
+  logic rst_n;
+  logic pclk;
+  logic presetn;
+  logic phy_rst_n;
+
+  initial begin
+    clk = 1'b0;
+    forever #(ClkPeriod / 2) clk = ~clk;
+  end
+
+  initial begin
+    pclk = 1'b0;
+    #(1.3ns);
+    forever #(PclkPeriod / 2) pclk = ~pclk;
+  end
+
+  // The PHY and the DRAM are outside the controller's reset domains. The
+  // DRAM sees a core reset only through the DFI reset output.
+  initial begin
+    rst_n     = 1'b0;
+    presetn   = 1'b0;
+    phy_rst_n = 1'b0;
+    #(4 * ClkPeriod) phy_rst_n = 1'b1;
+  end
+
+  // ===========================================================================
+  // Device under test
+  // ===========================================================================
+  axi_req_t [NumPorts-1:0] axi_req;
+  axi_rsp_t [NumPorts-1:0] axi_rsp;
+
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic     [        15:0] paddr;
+  logic     [        31:0] pwdata;
+  logic     [         3:0] pstrb;
+  logic     [         2:0] pprot;
+  logic                    pready;
+  logic     [        31:0] prdata;
+  logic                    pslverr;
+
+  dfi_out_t                dfi_out;
+  dfi_in_t                 dfi_in;
+  logic                    irq;
+  logic     [NumPorts-1:0] trace_start;
+
+  vd_ddrc u_dut (
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .axi_req_i         (axi_req),
+      .axi_rsp_o         (axi_rsp),
+      .pclk_i            (pclk),
+      .presetn_i         (presetn),
+      .psel_i            (psel),
+      .penable_i         (penable),
+      .pwrite_i          (pwrite),
+      .paddr_i           (paddr),
+      .pwdata_i          (pwdata),
+      .pstrb_i           (pstrb),
+      .pprot_i           (pprot),
+      .pready_o          (pready),
+      .prdata_o          (prdata),
+      .pslverr_o         (pslverr),
+      .dfi_o             (dfi_out),
+      .dfi_i             (dfi_in),
+      .irq_o             (irq),
+      .trace_hard_start_o(trace_start)
+  );
+
+  // ===========================================================================
+  // Bus-functional models and PHY
+  // ===========================================================================
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port
+    vd_axi_bfm #(
+        .PortId(p)
+    ) u_axi (
+        .clk_i (clk),
+        .rst_ni(rst_n),
+        .req_o (axi_req[p]),
+        .rsp_i (axi_rsp[p])
+    );
+  end
+
+  vd_apb_bfm u_apb (
+      .pclk_i   (pclk),
+      .presetn_i(presetn),
+      .psel_o   (psel),
+      .penable_o(penable),
+      .pwrite_o (pwrite),
+      .paddr_o  (paddr),
+      .pwdata_o (pwdata),
+      .pstrb_o  (pstrb),
+      .pprot_o  (pprot),
+      .pready_i (pready),
+      .prdata_i (prdata),
+      .pslverr_i(pslverr)
+  );
+
+  vd_phy_model u_phy (
+      .clk_i (clk),
+      .rst_ni(phy_rst_n),
+      .dfi_i (dfi_out),
+      .dfi_o (dfi_in)
+  );
+
+  // ===========================================================================
+  // Checkers
+  // ===========================================================================
+  vd_scoreboard u_sb (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp)
+  );
+
+  vd_bound_monitor u_bound (
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .start_i(trace_start),
+      .dfi_i  (dfi_out)
+  );
+
+  // ===========================================================================
+  // Tests
+  // ===========================================================================
+  `include "vd_test_lib.svh"
+  `include "vd_tests.svh"
+
+endmodule
