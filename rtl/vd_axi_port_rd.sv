@@ -56,6 +56,29 @@ module vd_axi_port_rd
   logic     [1:0] ar_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                   release_tracker;
+
+  // Credits for the 32 outstanding transactions. A burst holds its credit
+  // from the handshake, through the skid register, until its tracker is
+  // released, so the skid cannot take a 33rd burst.
+  localparam int unsigned CreditWidth = $clog2(NumTrackers + 1);
+
+  logic [CreditWidth-1:0] ar_credit_q;
+  logic                   ar_credit_take;
+
+  assign ar_ready_o       = ar_push_ready && open_i && (ar_credit_q != '0);
+  assign ar_credit_take   = ar_valid_i && ar_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_credit_q <= CreditWidth'(NumTrackers);
+    end else begin
+      ar_credit_q <= ar_credit_q - CreditWidth'(ar_credit_take) + CreditWidth'(release_tracker);
+    end
+  end
+
+  `VD_ASSERT(a_ar_credit_range, ar_credit_q <= CreditWidth'(NumTrackers), clk_i, rst_ni)
+
   vd_fifo #(
       .Depth (2),
       .data_t(ax_chan_t)
@@ -63,7 +86,7 @@ module vd_axi_port_rd
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(ar_valid_i && open_i),
+      .push_valid_i(ar_valid_i && open_i && (ar_credit_q != '0)),
       .push_ready_o(ar_push_ready),
       .push_data_i (ar_i),
       .pop_valid_o (ar_head_valid),
@@ -72,7 +95,6 @@ module vd_axi_port_rd
       .count_o     (ar_count)
   );
 
-  assign ar_ready_o = ar_push_ready && open_i;
 
   // ===========================================================================
   // Trackers
@@ -88,7 +110,6 @@ module vd_axi_port_rd
   tracker_t                     alloc_index;
   beats_t                       ar_beats;
   lines_t                       ar_lines;
-  logic                         release_tracker;
   tracker_t                     release_index;
   logic                         pick_valid;
   logic                         pick_take;

@@ -64,6 +64,29 @@ module vd_axi_port_wr
   logic     [   $clog2(BufLines+1)-1:0] ready_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  logic                   release_tracker;
+
+  // Credits for the 32 outstanding transactions. A burst holds its credit
+  // from the handshake, through the skid register, until its tracker is
+  // released, so the skid cannot take a 33rd burst.
+  localparam int unsigned CreditWidth = $clog2(NumTrackers + 1);
+
+  logic [CreditWidth-1:0] aw_credit_q;
+  logic                   aw_credit_take;
+
+  assign aw_ready_o       = aw_push_ready && open_i && (aw_credit_q != '0);
+  assign aw_credit_take   = aw_valid_i && aw_ready_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_credit_q <= CreditWidth'(NumTrackers);
+    end else begin
+      aw_credit_q <= aw_credit_q - CreditWidth'(aw_credit_take) + CreditWidth'(release_tracker);
+    end
+  end
+
+  `VD_ASSERT(a_aw_credit_range, aw_credit_q <= CreditWidth'(NumTrackers), clk_i, rst_ni)
+
   vd_fifo #(
       .Depth (2),
       .data_t(ax_chan_t)
@@ -71,7 +94,7 @@ module vd_axi_port_wr
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(aw_valid_i && open_i),
+      .push_valid_i(aw_valid_i && open_i && (aw_credit_q != '0)),
       .push_ready_o(aw_push_ready),
       .push_data_i (aw_i),
       .pop_valid_o (aw_head_valid),
@@ -80,7 +103,6 @@ module vd_axi_port_wr
       .count_o     (aw_count)
   );
 
-  assign aw_ready_o = aw_push_ready && open_i;
 
   // ===========================================================================
   // Trackers
@@ -95,7 +117,6 @@ module vd_axi_port_wr
   tracker_t                     alloc_index;
   beats_t                       aw_beats;
   lines_t                       aw_lines;
-  logic                         release_tracker;
   tracker_t                     release_index;
   logic                         pick_valid;
   logic                         pick_take;
