@@ -12,16 +12,18 @@ hard front end, which keeps one request per hard port and turns it into PRE,
 ACT and CAS commands. The arbiter decides one CAS and one other command per
 cycle, and the DFI block places both on their DRAM clock phases. The data path
 fetches write lines from the port buffers, encodes ECC and merges partial
-writes, and returns decoded read lines to the port buffers. The externally
-visible behaviour is specified in the interface specification. This document
-describes how it is built.
+writes, and returns decoded read lines to the port buffers. Refresh, the DFI
+update slot, power management and the init player reach the DRAM through
+maintenance requests to the arbiter. The externally visible behaviour is
+specified in the interface specification. This document describes how it is
+built.
 
 2 Units
 =======
 
-The units and their storage are listed below. Units marked later are not in
-this release, and their ports into the arbiter and the DFI block are tied idle
-in vd_ddrc.
+The units and their storage are listed below. vd_soft, marked later, is not
+in this release, and its candidate ports into the arbiter are tied idle in
+vd_ddrc.
 
 .. list-table:: Units
    :header-rows: 1
@@ -75,17 +77,19 @@ in vd_ddrc.
      - Soft scheduler, candidates per soft rank
      - 32-entry pool
    * - vd_ref
-     - later
-     - Refresh and update slots, ZQCS, scrub slots
-     - Timers and credit per rank
+     - 1
+     - Refresh frame, refresh slots with ZQCS (vd_ref_slot), update slot
+       with the DFI update and PHY master handshakes (vd_ref_upd)
+     - Frame counter, slot lengths, refresh credit and ZQ count per rank
    * - vd_pwr
-     - later
-     - Power-down, self-refresh, DFI low power, load enables
-     - Idle timers per rank
+     - 1
+     - Power-down and self-refresh per rank (vd_pwr_rank), DFI low power
+       (vd_pwr_lp), forwarding of refresh, init and commit requests
+     - Power state and idle counters per rank
    * - vd_init
-     - later
-     - Init table player, DFI init, training handoff
-     - None
+     - 1
+     - Init table player, DFI init handshake, PHY training handoff
+     - None, the table is read from the RAM in vd_csr
 
 RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
 vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
@@ -96,13 +100,12 @@ vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
 A port splits a burst into line requests, at most one per cycle. A read line
 leaves only with a reserved read buffer slot and a write line only once its
 data is complete in the write buffer. vd_map registers each line and either
-passes the decoded request on or returns a rejection one cycle later, which
-the port completes with DECERR. A skid register behind its output lets it
-take one line per cycle while the back end holds the output, and its ready
-depends on the skid alone. A disabled port runs as usual and its map rejects every line,
+passes the decoded request on or returns a rejection one cycle later, which the
+port completes with DECERR. A skid register behind its output lets it take one
+line per cycle while the back end holds the output, and its ready depends on
+the skid alone. A disabled port runs as usual and its map rejects every line,
 so each transfer still gets a response. Hard requests go to vd_hcmd. In this
-release soft requests stall at the map output, because vd_soft is not
-present.
+release soft requests stall at the map output, because vd_soft is not present.
 
 vd_hcmd accepts a port's line when the port has no request in the back end,
 pulses the start trace, and looks up the open row of the target bank in the
@@ -240,7 +243,64 @@ read slot is freed when its line is read out to the R channel. Completions
 reach the per-burst counters of a port one cycle after the event, which adds
 one cycle before a B response and before a read burst can start.
 
-6 Budgets
+6 Maintenance
+=============
+
+Maintenance commands reach vd_arb as one request per rank (command, bank and
+mode register value) with a hold, which stops the rank's normal commands. The
+arbiter registers the request and acknowledges it in the cycle it decides the
+command, so a source sees its acknowledge one cycle after showing the request
+at the earliest and changes the request in the cycle after the acknowledge.
+The sources are chained as the table below gives.
+
+.. list-table:: Maintenance request chain
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Source
+     - Path
+   * - vd_init, vd_csr
+     - Multiplexed in vd_ddrc, the player first, into the system input of
+       vd_pwr. Only one of them runs at a time, and a commit PREA waits for
+       the player or skip-init to end.
+   * - vd_ref
+     - Into the refresh input of vd_pwr. vd_ddrc clears REF_EN and UPD_SLOT
+       in its copy of the configuration until the DRAM is initialised.
+   * - vd_pwr
+     - Passes the system request first, the refresh request next, and its
+       own PDE, PDX, SRE, SRX and self-refresh PREA and REF last. A rank in
+       power-down gets a PDX before any request it passes, and an exit asked
+       by vd_ref for a low state it entered goes ahead of the system request.
+       The holds of all sources are ORed.
+
+vd_ref counts the frame position and registers the slot lengths from the
+active configuration in three stages, so no long sum sits in one cycle.
+vd_ref_slot runs one refresh slot at a time and vd_ref_upd the update slot,
+and the two never overlap. Each withdraws its request for the last cycle of
+a slot, because the arbiter decides from the request of the previous cycle.
+vd_ref_upd counts a drain time before its first grant and after every
+acknowledged command, and registers the PHY's update and PHY master inputs.
+
+vd_pwr_rank keeps the power state of its rank from the acknowledged
+commands, whoever asked for them, and marks whether it entered the state
+itself. Pending work is the OR of the rank's hard ports (a line at the map
+output or a request in vd_hcmd), registered together with the decided
+commands, so an entry can meet a request that arrives in the same cycle and
+the exit term of the bound covers it. A rank in its own self-refresh
+acknowledges the refresh and update slot requests for PREA, REF, ZQCS, SRE
+and SRX without a command. vd_pwr_lp runs the DFI low-power handshake and
+blocks every request to the arbiter from the rise of the request until four
+cycles after its fall, and until the PHY has dropped its acknowledge.
+
+vd_init reads the two words of an entry from the table RAM of vd_csr, one
+per cycle, and then issues the entry's command to every rank of its mask in
+parallel, each holding its request until its own acknowledge. vd_timing
+tracks tCKE, tCKESR, tXP, tXS, tXSDLL, tRDPDEN, tWRPDEN, tMOD, tMRD, tZQCS
+and tRFC per rank, so the arbiter places every maintenance command at its
+first legal phase. The DFI status, update, PHY master and low-power outputs
+pass one register in vd_dfi.
+
+7 Budgets
 =========
 
 The figures below are the ones the units are sized against, for the
@@ -280,3 +340,12 @@ DDR4-3200 timing set.
    * - Read return FIFO in vd_dp
      - 64 reads, against at most 56 in flight with trddata_en and
        tphy_rdlat at the largest values of their fields
+   * - Hard refresh slot
+     - 204 cycles with ZQ_EN, 217 with PD_EN as well, against a window of
+       390 cycles
+   * - Update slot drain
+     - 14 cycles before the first grant
+   * - Self-refresh exit in the update slot
+     - 151 cycles reserved before the slot end for tXS
+   * - DFI low-power entry
+     - 17 cycles with every rank low before the request

@@ -105,37 +105,46 @@ covers it.
        update is ever granted, paid-back refreshes grant several in one
        tREFI, and training has no window.
      - high
-     - A dedicated update slot opens once per tREFI whatever the rank roles
-       and states, and training is handed over before traffic starts.
-     - Not built in this release. Planned test: upd_slot
+     - A dedicated update slot opens in window 1 of every refresh frame,
+       which is at most tREFI long, whatever the rank roles, refresh credits
+       and power states. The init player hands over to training before
+       traffic starts.
+     - Built in vd_ref and vd_init. unit_ref, unit_init. Planned tests:
+       phymstr_open_rows, init_table
    * - 11
      - A hard refresh window with two scrub lines, one corrected. The window
        grows by about 150 nCK with other ranks' traffic and a held hard
        request misses its bound.
      - high
-     - The hard refresh slot has a fixed length for the largest scrub count
-       with every line rewritten and the worst level 2 wait. A count that
-       does not fit is refused at commit and scrubbing stops at the slot end.
-     - Not built in this release. Planned test: scrub_hard
+     - The hard refresh slot has a fixed length, computed from the active
+       timing set with the worst level 2 wait, and holds the rank for
+       exactly that time. The scrubber is not built, so the slot holds no
+       scrub line and the commit does not check ScrubFit.
+     - Slot built in vd_ref. unit_ref. Planned test: refresh_hard. Scrub
+       part not built.
    * - 12
      - A hard read arrives just after power-down entry and waits tCKE, then
        tXP, 18 nCK against the 10 counted, plus the DFI low-power wakeup.
      - high
-     - The exit term is tCKE + tXP plus the wakeup when the low-power
-       handshake may run, and the commit checks it against the budget.
-     - Not built in this release. Planned test: pd_exit
+     - The exit term counts an entry one cycle after the request, tCKE, the
+       level 2 wait of the PDX and tXP, plus the PHY's wakeup when the
+       low-power handshake may run. The commit checks the bound plus this
+       term against the budget.
+     - Built in vd_pwr, with the term in the bound. The commit check still
+       adds only ceil((tCKE + tXP) / 4) plus LP_WAKEUP_CYCLES, which is
+       less than the term. unit_pwr. Planned test: pd_exit_cas
    * - 13
      - A short idle timer drops CKE during write recovery because tRDPDEN and
        tWRPDEN are not tracked.
      - medium
      - Both are tracked in vd_timing and checked by the device model.
-     - Not built in this release. Planned test: pd_entry
+     - Built in vd_timing and vd_pwr. unit_pwr. Planned test: pd_exit_cas
 
 2 Second review
 ===============
 
 The revised plan was reviewed the same way. Its findings are below, with the
-state of each fix in this release.
+state of each fix.
 
 .. list-table:: Second review
    :header-rows: 1
@@ -153,10 +162,10 @@ state of each fix in this release.
      - high
      - No read of the rank, whether normal, RMW or scrub, issues before
        tXSDLL after the exit.
-     - Built in vd_timing. Self-refresh itself is not built, so no exit
-       occurs yet.
+     - Built in vd_timing. Self-refresh is entered by soft ranks and by a
+       PHY master request that asks for it.
      - unit_arb, with self-refresh entry and exit driven as maintenance
-       commands. Planned test: sr_exit_read
+       commands, unit_pwr. Planned test: phymstr_open_rows
    * - 2
      - The PHY master is granted while rows are open, and the rows are still
        counted as open afterwards.
@@ -164,8 +173,8 @@ state of each fix in this release.
      - Every rank is precharged, or put into self-refresh when the PHY asks
        for it, before the acknowledge, and every row is marked closed. The
        slot and the bound include entry, exit and re-activation.
-     - Specified, with the update term of the bound. Not built.
-     - Planned test: phymstr_open_rows
+     - Built in vd_ref, with the update term of the bound
+     - unit_ref. Planned test: phymstr_open_rows
    * - 3
      - Round-robin with a waiting rank keeping its turn leaves all ranks in
        the same write or read phase, so their write-to-read waits line up and
@@ -191,5 +200,5 @@ state of each fix in this release.
      - high
      - The refresh term is one slot plus a complete ACT to data worst case
        with all interference, added to the full wait before the slot.
-     - Specified, with the refresh term of the bound. Refresh is not built.
-     - Planned test: ref_close
+     - Built in vd_ref, with the refresh term of the bound
+     - unit_ref. Planned test: refresh_hard

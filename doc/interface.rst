@@ -23,11 +23,13 @@ DRAM times are given in DRAM clocks (nCK, 0.625 ns at DDR4-3200) and times in
 the controller in cycles of clk_i, each of 4 nCK. A line is 64 bytes, the data
 of one BL8 burst, and fills the data bus for one cycle.
 
-This release contains the hard path: the AXI ports, the address maps, the
+This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
-and read-modify-write, the DFI block and the registers. The soft scheduler,
-refresh, power management, the patrol scrubber and the init player are not
-present. Section 14 gives their behaviour for the releases that add them.
+and read-modify-write, the DFI block and the registers), refresh with ZQ
+calibration and the DFI update slot, power management and the init table
+player (section 14). The soft scheduler and the patrol scrubber are not
+present, and section 15 gives their behaviour for the releases that add
+them.
 
 1.1 Build options
 -----------------
@@ -48,11 +50,12 @@ Two builds are shipped, and they differ as the table below shows.
      - Present
      - Present, on unprotected data
    * - Patrol scrubber
-     - Present from the release with refresh
+     - Not in this release
      - Absent
    * - Self-refresh
-     - Present from the release with power management
-     - Absent
+     - Soft ranks, and every rank for a PHY master request that asks for it
+     - Absent. A PHY master request that asks for self-refresh is never
+       acknowledged.
    * - Soft scheduler
      - Reordering pool
      - FCFS per soft rank
@@ -108,7 +111,7 @@ them. An APB access presented in the first cycle after a reset ends is handled
 normally. An AXI access presented in that cycle waits for its READY, which
 rises in the next cycle, and is then handled normally. The DFI outputs take
 the values below while the core domain is in reset. reset_n and cke keep them
-until skip-init (section 8.5).
+until skip-init or the init player changes them (sections 8.5 and 8.9).
 
 .. list-table:: DFI outputs in core reset
    :header-rows: 1
@@ -286,7 +289,7 @@ write ID signals.
 dfi_out_t and dfi_in_t hold one controller cycle of a DFI 4.0 interface at
 the 1:4 ratio. Per-phase groups are arrays indexed by phase, and phase 0 is
 the first DRAM clock of the cycle. The table below maps each field to its DFI
-signal and gives its use in this release.
+signal and gives its use.
 
 .. list-table:: DFI fields
    :header-rows: 1
@@ -295,7 +298,7 @@ signal and gives its use in this release.
    * - Field
      - DFI signal
      - Width
-     - This release
+     - Use
    * - cmd[p].address
      - dfi_address
      - 17
@@ -339,15 +342,19 @@ signal and gives its use in this release.
    * - init_start
      - dfi_init_start
      - 1
-     - Tied low
-   * - ctrlupd_req, phyupd_ack, phymstr_ack
+     - Driven by the init player (section 14.7)
+   * - ctrlupd_req, phyupd_ack
      - dfi\_ and the field name
      - 1 each
-     - Tied low
+     - Driven in the update slot (section 14.3)
+   * - phymstr_ack
+     - dfi_phymstr_ack
+     - 1
+     - Driven in the update slot and by the init player
    * - lp_ctrl_req, lp_ctrl_wakeup
      - dfi\_ and the field name
      - 1, 4
-     - Tied low
+     - Driven (section 14.6)
    * - dram_clk_disable
      - dfi_dram_clk_disable
      - 1
@@ -359,25 +366,30 @@ signal and gives its use in this release.
    * - init_complete
      - dfi_init_complete
      - 1
-     - Ignored
-   * - ctrlupd_ack, phyupd_req, phyupd_type
+     - Used by the init player
+   * - ctrlupd_ack, phyupd_req
      - dfi\_ and the field name
-     - 1, 1, 2
-     - Ignored
-   * - phymstr_req, phymstr_cs_state, phymstr_state_sel, phymstr_type
+     - 1 each
+     - Used in the update slot
+   * - phymstr_req, phymstr_state_sel
      - dfi\_ and the field name
-     - 1, 4, 1, 2
-     - Ignored
+     - 1 each
+     - Used in the update slot and by the init player
    * - lp_ctrl_ack
      - dfi_lp_ctrl_ack
      - 1
+     - Used
+   * - phyupd_type, phymstr_cs_state, phymstr_type
+     - dfi\_ and the field name
+     - 2, 4, 2
      - Ignored
 
 The subset has no data mask, data bus inversion, parity, CRC, chip ID,
 frequency change or per-rank data chip selects. Partial writes use
-read-modify-write instead of a data mask. Because the update and PHY master
-requests are not answered in this release, the PHY must not raise
-phyupd_req or phymstr_req.
+read-modify-write instead of a data mask. The status, update, PHY master and
+low-power inputs are registered before use, and the matching outputs are
+driven from registers. Their timing rules in section 14 are stated in DFI
+cycles at the ports.
 
 4 AXI behaviour
 ===============
@@ -465,7 +477,7 @@ sends no new line to the back end.
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
 answers each line with DECERR, without a DRAM access. In this release no
 soft rank is served, so a soft port's lines inside its window are held and
-its transactions do not complete (section 14.1).
+its transactions do not complete (section 15.1).
 
 4.4 Responses
 -------------
@@ -824,8 +836,10 @@ A phase without a command, and the phase of a PDE, PDX or SRX, has cs_n high
 on every rank. The cke bit of each rank keeps its value from phase to phase
 and is low after a core reset. A PDE or SRE (a REF with cke low) drives it
 low from the phase of the command on, and a PDX or SRX drives it high from
-the phase of the command on. In this release the only cke change is the rise
-at skip-init. reset_n follows the DRAM reset of section 8.5.
+the phase of the command on. cke changes only with these commands, which come
+from skip-init, the init player, power management and the update slot
+(section 14). reset_n is driven high by skip-init and follows the Reset
+entries of the init player (sections 8.5 and 8.9).
 
 9.2 ODT
 -------
@@ -1259,7 +1273,7 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 14.1).
+scheduler (section 15.1).
 
 11.4 Level 2 CAS
 ----------------
@@ -1306,11 +1320,11 @@ plain round-robin and idle the bus.
 
 A rank's PRE/ACT candidate is eligible in a cycle when it has a legal phase
 that the cycle's CAS has not taken, and it is not to the bank of that CAS. A
-maintenance command of a rank (refresh, power, commit PREA, skip-init) takes
-the place of the rank's candidate. It is eligible only when no command of its
-rank was decided in the previous cycle and no CAS of its rank is decided in
-this cycle. Level 2 chooses the first eligible rank from its pointer, and the
-pointer moves to the rank after the one served.
+maintenance command of a rank (refresh, update slot, power management, init
+player, commit PREA, skip-init) takes the place of the rank's candidate. It is
+eligible only when no command of its rank was decided in the previous cycle and
+no CAS of its rank is decided in this cycle. Level 2 chooses the first eligible
+rank from its pointer, and the pointer moves to the rank after the one served.
 
 11.6 Level 1
 ------------
@@ -1395,8 +1409,9 @@ an RMW read of its open or close type followed by a write.
 
 The bound of a request of rank r depends on these inputs:
 
-- R, the number of ranks with at least one enabled port (all four once
-  refresh is built),
+- R, the number of ranks that can issue commands, which is four when REF_EN
+  or any PD_EN bit is set, and otherwise the number of ranks with at least
+  one enabled port,
 - M, the number of enabled hard ports of rank r (at most four, because a
   hard port needs a bank in each bank group),
 - the timing set, inside the relations of section 10.2,
@@ -1540,54 +1555,82 @@ cycle of the RMW read. The bound in nanoseconds is the bound in cycles times
 12.5 Maintenance terms
 ----------------------
 
-The terms below are added to the bound of section 12.4 once the units that
-cause them are built (section 14). They are zero in this release. Each is in
-cycles, with T_close = max(tRAS, tRTP, CWL + 4 + tWR) + 3 the time until a
-rank can be precharged after its last command, and T_a2d,x the complete ACT
-to data worst case with all ACT, CAS and level 2 interference:
+Refresh, the update slot and power-down add the terms below to the bound of
+section 12.4. Each term is in cycles and is added when its condition holds.
+They use T_a2d, the complete ACT to data worst case of a request whose row
+has been closed, with all ACT, CAS and level 2 interference:
 
 ::
 
-   T_a2d,x = ceil((4 G + W_act + tFAW + max(tRCD, 4 G)
-                   + CL + 3 + C_x + 3) / 4)
+   T_a2d = ceil((max(tRP, 4 G) + W_act + tFAW + max(tRCD, 4 G)
+                 + CL + 3 + C_rd + 3) / 4)
 
 .. list-table:: Maintenance terms
    :header-rows: 1
-   :widths: 18 52 30
+   :widths: 20 48 32
 
    * - Term
      - Value in cycles
      - Added when
-   * - Refresh
-     - T_slot + T_a2d,rd, with T_slot = ceil((T_close + 2 W_pa + tRP + tRFC
-       + Z + N x T_line) / 4), Z = tZQCS + W_pa when ZQCS may fall in the
-       slot, N = SCRUB_COUNT
-     - REF_EN is set
-   * - Update
-     - ceil((T_close + 8 R + tRP + 4 UPD_SLOT + T_xs) / 4) + T_a2d,rd, with
-       T_xs = tXSDLL for a read or partial write and tXS for a write
-     - Always, once built
-   * - Power-down exit
-     - ceil((tCKE + tXP) / 4) + 8, plus LP_WAKEUP_CYCLES when LP_EN is
-       set
-     - PD_EN is set for the rank
+   * - T_ref, refresh
+     - T_slot(r) + T_a2d
+     - REF_EN is set, for a request of hard rank r
+   * - T_upd, update slot
+     - U + T_a2d + X_sr
+     - U is not zero
+   * - T_pd, power-down exit
+     - ceil((max(tCKE, 5) + max(tXP, 7) + W_pa - 1) / 4), plus
+       max(LP_WAKEUP_CYCLES + 2, 4) when LP_EN is set
+     - PD_EN is set for rank r
 
-A scrub line in the refresh slot takes at most
+T_slot(r) is the refresh slot length of section 14.2 and U = min(UPD_SLOT, W)
+the longest update slot of section 14.3. X_sr = ceil((tXSDLL - tXS) / 4) when
+a PHY master request may put the ranks into self-refresh, which only the full
+build allows, and 0 otherwise.
 
-::
+A refresh slot holds rank r for exactly T_slot(r) cycles, and its PREA closes
+every row of the rank. The wait of a request before the slot is covered by its
+bound of section 12.4. After the slot the request may have to open its row
+again and wait for its CAS as if it had just arrived, which T_a2d covers, since
+tRFC and tZQCS end inside the slot. The term needs T_slot(r) to be at most W
+(section 14.9). For a partial write the slot can fall before the RMW read or
+before the write, and T_a2d of a read covers both. The refresh slots of other
+ranks hold only those ranks, and their commands take part in level 2 like any
+other, which W_pa already counts.
 
-   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
-            + 2 (R - 1) T_turn + Q_rd + Q_wr
+The update slot holds every rank for at most U cycles. When it serves a PHY
+master request it closes every row, and its last PREA can be decided in the
+last cycle of the slot, so T_a2d starts with max(tRP, 4 G). After a
+self-refresh PHY master, tXS ends inside the slot, but a read may wait up to
+X_sr cycles more for tXSDLL. Because a write can wait behind such a read in
+its rank's CAS queue, X_sr is added for every request type.
 
-that is an ACT, a read, a rewrite and a PRE with the CAS waits of a single
-requestor. The refresh term holds one slot and then the re-activation that the
-slot forces, added to the full wait before the slot, because the request can
-lose its open row just before its CAS. A hard rank is refreshed once per
-tREFI and each bound is far below tREFI, so at most one slot falls in a
-request. The update term holds the precharge of all ranks before the PHY
-master is acknowledged, the slot, the self-refresh exit when the PHY master
-asks for self-refresh, and the re-activation. The power-down term holds tCKE
-after an entry, the level 2 wait of the exit command and tXP.
+A request meets at most one power-down exit, because a rank with a request
+pending does not enter power-down. The worst case is a request accepted in
+cycle S just as its rank is about to enter. The PDE is then decided in cycle
+S + 1 at the latest, and the PDX becomes legal tCKE after it but is not decided
+before cycle S + 3. The PDX waits at most W_pa for level 2. The request's first
+command can be decided two cycles after the PDX, once tXP has passed. Counted
+from the first decision of section 12.4 in cycle S + V, these steps give T_pd.
+When every rank is in low power, the DFI low-power request falls on the DFI in
+cycle S + 3 at the latest, the PHY drops its acknowledge within
+LP_WAKEUP_CYCLES (section 14.6), and the controller waits at least four cycles
+after the request falls before it shows the PDX to the arbiter. This adds
+max(LP_WAKEUP_CYCLES + 2, 4).
+
+The frame of section 14.1 is 8 W cycles long and holds one update slot and
+one refresh slot of each hard rank, in different windows. A request that met
+two slots of one kind would still be waiting 8 W - max(U, T_slot(r)) + 1
+cycles after its start. The terms therefore hold when the complete bound,
+the bound of section 12.4 plus every term that applies, is at most
+8 W - max(U, T_slot(r)). A request can then meet one refresh slot and one
+update slot, in either order, and both terms are added. Firmware must keep
+to this condition, which the values of section 12.6 meet with a wide margin.
+
+Firmware writes the bound of hard rank r without T_pd into
+HARD_BOUNDr.BOUND, and the latency it allows into BUDGET. A commit refuses
+PD_EN for a hard rank whose BOUND + T_pd exceeds BUDGET (PdBudget, section
+8.4).
 
 12.6 Values for DDR4-3200 and map h3s1
 --------------------------------------
@@ -1641,10 +1684,10 @@ values below, in nCK unless marked.
      - A open, close
      - 8, 146
 
-The bounds of ports 0 to 5 follow from them and are given below. Ports 6 and
-7 are soft and have no bound.
+The bounds of section 12.4 for ports 0 to 5 follow from them and are given
+below. Ports 6 and 7 are soft and have no bound.
 
-.. list-table:: Latency bound of each hard port of map h3s1
+.. list-table:: Bound without maintenance of each hard port of map h3s1
    :header-rows: 1
    :widths: 28 12 12 12 12 12 12
 
@@ -1674,6 +1717,81 @@ The largest term is the CAS wait. A rank whose candidate cannot follow keeps
 its turn for up to 4 + tWTR_L + CL after its last write, and each of the
 other three ranks can do so once per service of the request's rank.
 
+With REF_EN set, UPD_SLOT = 256, LP_EN clear and the full build, the
+maintenance terms take the values below, in cycles.
+
+.. list-table:: Maintenance term values
+   :header-rows: 1
+   :widths: 40 30 30
+
+   * - Term
+     - ZQ_EN set
+     - ZQ_EN clear
+   * - T_slot(r) with PD_EN clear, set
+     - 204, 217
+     - 168, 181
+   * - T_ref with PD_EN clear, set
+     - 352, 365
+     - 316, 329
+   * - T_a2d
+     - 148
+     - 148
+   * - U, X_sr, T_upd
+     - 256, 112, 516
+     - 256, 112, 516
+   * - T_pd
+     - 9
+     - 9
+
+The complete bounds of ports 0 to 5 are then as follows, in cycles. The
+largest, 1179 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
+W = 390.
+
+.. list-table:: Complete bound of each hard port of map h3s1
+   :header-rows: 1
+   :widths: 28 18 18 18 18
+
+   * - Request type
+     - ZQ_EN set, PD_EN clear
+     - ZQ_EN set, PD_EN set
+     - ZQ_EN clear, PD_EN clear
+     - ZQ_EN clear, PD_EN set
+   * - Open read
+     - 1002
+     - 1024
+     - 966
+     - 988
+   * - Close read
+     - 1037
+     - 1059
+     - 1001
+     - 1023
+   * - Open write
+     - 883
+     - 905
+     - 847
+     - 869
+   * - Close write
+     - 918
+     - 940
+     - 882
+     - 904
+   * - Open partial write
+     - 1123
+     - 1145
+     - 1087
+     - 1109
+   * - Close partial write
+     - 1157
+     - 1179
+     - 1121
+     - 1143
+
+With LP_EN set, T_pd grows by max(LP_WAKEUP_CYCLES + 2, 4) and T_slot(r) by
+LP_WAKEUP_CYCLES for every rank with PD_EN set. When the PHY never asks for
+self-refresh, and in BUILD=min, X_sr is 0 and every bound is 112 cycles
+lower.
+
 13 Performance targets
 ======================
 
@@ -1690,8 +1808,9 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
    * - 1 Hard latency
      - No hard request over its bound
      - Each hard request of each test is checked against its type's bound
-       (section 12), with both soft ports saturating rank 3 and refresh,
-       scrubbing and power-down active once they are built.
+       (section 12), with refresh, the update slot and power-down active,
+       and with both soft ports saturating rank 3 once the soft scheduler is
+       built.
    * - 2 Backlogged ranks
      - Utilization at least 0.95 x 4 / (4 + tRTR), 0.633 with tRTR = 2
      - Four hard ranks of two ports, every port issuing open requests that
@@ -1704,19 +1823,316 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - Soft ports idle 90 percent of the time. Residency is the share of nCK
        with cke low on the soft rank. A register load counts when a wide
        data register of a port or of the ECC pipeline takes new data in a
-       cycle without a transfer. Needs power management (section 14.3).
+       cycle without a transfer. The soft traffic needs the soft scheduler
+       (section 15.1).
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Needs the soft scheduler (section 14.1).
+       Peak is one line per cycle. Needs the soft scheduler (section 15.1).
 
-14 Units not in this release
+14 Refresh, power and initialisation
+====================================
+
+Refresh, the update slot and power management issue their commands through
+the maintenance requests of section 11.5. Requests of the init player,
+skip-init and the commit go ahead of refresh requests, and a rank in
+power-down takes a PDX before any of them. While a rank is held for one of
+these units, none of its normal commands is decided. Refresh, the update slot
+and power management run only once STATUS.INIT_DONE is set. The constants of
+this section take the DDR4-3200 values of section 14.8.
+
+14.1 Refresh frame
+------------------
+
+Refresh and the update slot follow a frame of eight windows of
+W = floor(tREFI / 32) cycles each, so the frame of 8 W cycles is never longer
+than tREFI. The windows are used as the table below gives.
+
+.. list-table:: Windows of the frame
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Window
+     - Use
+   * - 0, 2, 4, 6
+     - Window 2k holds the refresh slot of rank k. When rank k is soft, the
+       slot goes to a soft rank that wants a refresh (section 14.2).
+   * - 1
+     - Update slot (section 14.3)
+   * - 3, 5, 7
+     - Refresh slot of a soft rank that wants a refresh
+
+The frame runs whenever W is not zero in the active configuration. Window 7
+begins in the cycle after the first cycle in which a commit makes W nonzero,
+so window 0 begins W + 1 cycles after that cycle. A later commit that changes
+W changes the length of the current and later windows without restarting
+the frame. Every slot begins in the cycle after its window begins, lasts at
+most W cycles and ends before the next slot begins. The frame and its slots
+have no port of their own, and sections 14.2 and 14.3 give what is seen of
+them at the DFI. Slot lengths follow the
+active configuration up to three cycles late, so a slot that begins within
+three cycles of a commit may have the length of the old configuration.
+
+14.2 Refresh slots
+------------------
+
+With REF_EN set, a refresh slot runs the commands below on its rank, each as
+soon as the timing set allows:
+
+1. PREA, which closes every row of the rank,
+2. REF,
+3. ZQCS, in every ZQ_INTERVAL-th slot of the rank when ZQ_EN is set.
+
+ZQ_INTERVAL 0 acts as 1. The slots of each rank are counted from reset, or from
+the commit that last set ZQ_EN after it was clear, so with ZQ_INTERVAL 4 the
+fourth, eighth and every later fourth slot of the rank carry a ZQCS. A rank in
+power-down takes a PDX first (section 14.4). For a soft rank in its own
+self-refresh the commands are completed without a command on the DFI (section
+14.5).
+
+The slot of a hard rank r lasts exactly T_slot(r) cycles, whether or not it
+carries a ZQCS. None of the rank's normal commands is decided in these
+cycles, and its maintenance commands are decided in them or not at all. For
+a window that begins in cycle w, the rank therefore has no normal command on
+the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
+
+::
+
+   T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
+   N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
+               + ZQ_EN (tZQCS + W_pa)                                nCK
+   T_wake    = ceil((tCKE + tXP) / 4) + 8
+               + LP_EN LP_WAKEUP_CYCLES                              cycles
+   T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
+
+with W_pa = 17 nCK, its value for four ranks (section 12.3). T_close covers
+the last command before the slot, and T_wake a rank that must leave
+power-down first. The slot holds no scrub time, because the patrol scrubber
+is not built, and a longer slot is cut to W (section 14.9).
+
+The slot of a soft rank has the same length, but it holds the rank only from
+its first cycle until its last command is decided. Each soft rank has a refresh
+credit, which is zero while REF_EN is clear or the rank is hard. The credit
+rises by one at the start of the rank's own window (2k for rank k) and falls by
+one with every REF of its refresh slots, including a REF completed in
+self-refresh. A soft rank wants a refresh in a window when its credit, counting
+this window, is at least 8, or when the rank is not busy and the credit is
+above -8. Ranks with a credit of 8 or more go first, and the slot goes to the
+first wanting rank from rank floor(n / 2) upward for window n, wrapping from
+rank 3 to rank 0. A soft rank therefore never has more than eight refreshes
+postponed, and runs up to eight ahead while it is not busy. In this release no
+soft rank is busy, so a soft rank takes every slot offered to it until it is
+eight ahead, and then one slot per frame.
+
+14.3 Update slot
+----------------
+
+Controller updates, PHY updates and PHY master requests are served in the
+update slot only. It opens in window 1 of every frame when
+U = min(UPD_SLOT, W) is not zero, whatever the rank roles, refresh credits,
+power states and REF_EN. For a window that begins in cycle w, the slot holds
+every rank from cycle w + 1 for at most U cycles, and it ends earlier once
+its work is done. No normal command is decided while it is open. The slot
+serves the requests below, in this order.
+
+.. list-table:: Update slot sequence
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Step
+     - Action
+   * - PHY master
+     - Taken when dfi_phymstr_req is high in cycle w - 1, except when the
+       previous slot took a PHY master request and dfi_phyupd_req is also
+       high in cycle w - 1. The PHY update then goes first and the PHY master
+       waits for the next slot. PREA is issued to every rank, then SRE to
+       every rank if dfi_phymstr_state_sel asks for self-refresh.
+       dfi_phymstr_ack then rises and stays high until the PHY drops its
+       request. In self-refresh, SRX then goes to every rank, no further
+       request is served and the slot runs to its full length.
+   * - PHY update
+     - When dfi_phyupd_req is high as the slot reaches this step,
+       dfi_phyupd_ack rises and stays high until the PHY drops its request.
+   * - Controller update
+     - dfi_ctrlupd_req rises. It stays high while dfi_ctrlupd_ack is high
+       and falls once the acknowledge falls. Without an acknowledge it is
+       high for 9 cycles.
+
+A PHY master request that asks for self-refresh is never taken in BUILD=min.
+When its PREA and SRE commands are not all decided by the time 2 cycles of the
+slot remain (X_upd + 2 in self-refresh), the request is not acknowledged in
+this slot. After a PHY master every row is closed. The timing rules below hold
+at the DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req
+called grants.
+
+- No grant rises before cycle w + D_upd + 3, so the data of every command
+  decided before the slot is off the DFI first, with
+  D_upd = CmdDelay + ceil((max(tphy_wrlat + tphy_wrdata,
+  trddata_en + tphy_rdlat) + 8) / 4).
+- A grant rises no earlier than 3 cycles after the last PREA or SRE of the
+  slot is on the DFI, and no command is on the DFI while a grant is high.
+- At most one grant is high at a time. The next grant may rise in the first
+  cycle in which the previous one is low.
+- A grant falls 3 cycles after the PHY drops its request or
+  dfi_ctrlupd_ack, or earlier when the slot runs out.
+- Every grant is low from cycle w + U on. When the slot runs to its full
+  length, the first normal command after it is on the DFI in cycle
+  w + U + 4 or later. When it ends early after the controller update, the
+  first normal command is on the DFI no earlier than 5 cycles after
+  dfi_ctrlupd_req falls.
+- In self-refresh, dfi_phymstr_ack falls no later than cycle w + U - X_upd,
+  with X_upd = ceil((W_pa + tXS) / 4) + 2, so that tXS after every SRX ends
+  inside the slot.
+
+A grant is withdrawn at the end of the slot even if the PHY has not
+finished. The PHY must drop its request within the slot, and UPD_SLOT must
+be set for its longest update or PHY master request. Ranks in power-down
+stay there through a slot without a PHY master request, and an opening slot
+ends the DFI low-power handshake (section 14.6).
+
+14.4 Power-down
+---------------
+
+With PD_EN[r] set, rank r enters power-down once it has been idle for
+PD_IDLE cycles, and the DRAM takes precharge or active power-down from its
+bank state. The rank is idle while no request of a hard port of the rank
+waits at the port's address map or in the front end, and none of its normal
+commands is decided. A PDE is decided no earlier than PD_IDLE + 4 cycles
+after the last normal command of the rank, and never while a refresh or
+update slot, the init player or a commit holds the rank or has a command for
+it. The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
+tCKE after a PDX.
+
+While cke is low the rank takes no command but the PDX, which comes no
+earlier than tCKE after the PDE. The rank leaves power-down when a request of
+the rank arrives, when a maintenance command must go to it, or when PD_EN is
+cleared. While a slot, the init player or a commit holds the rank, only
+their own commands wake it. Commands follow the PDX after tXP. Section 12.5
+bounds the latency that power-down adds to a hard request.
+
+14.5 Self-refresh
+-----------------
+
+In the full build a soft rank enters self-refresh when SR_REQ[r] is set, or
+when SR_EN[r] is set and the rank has been idle for SR_IDLE cycles, with idle
+as in section 14.4. Self-refresh is preferred when power-down is also due,
+and a rank in power-down leaves it first. The entry runs:
+
+1. PREA, when a bank may be open, that is after an ACT of the rank since its
+   last PREA, REF or SRE,
+2. REF, when the rank has left self-refresh since its last REF, because
+   DDR4 needs one REF between a self-refresh exit and the next entry,
+3. SRE.
+
+The rank stays in self-refresh for at least tCKESR and while SR_REQ[r] or
+SR_EN[r] is set. It leaves with SRX when both are clear, when the rank
+becomes hard, or when work or a command other than PREA, REF, ZQCS, SRE or
+SRX must go to it. Requests of refresh and update slots for these five
+commands are completed without a command while the rank is in its own
+self-refresh. After an SRX no read of the rank, normal or RMW, is on the DFI
+before tXSDLL, and no other command before tXS. Hard ranks enter
+self-refresh only for a PHY master request (section 14.3).
+
+14.6 DFI low power
+------------------
+
+With LP_EN set, dfi_lp_ctrl_req rises when every rank has cke low and has had
+nothing to issue for D_lp cycles, no hard request is waiting, no update slot
+is open and dfi_lp_ctrl_ack is low, with
+
+::
+
+   D_lp = CmdDelay + 1 + ceil((max(tphy_wrlat + tphy_wrdata,
+                                   trddata_en + tphy_rdlat) + 16) / 4)
+
+On the DFI the request rises no earlier than D_lp cycles after the last PDE
+or SRE. dfi_lp_ctrl_wakeup carries LP_WAKEUP, taken when the request rises and
+stable while it is high. The request falls when a rank has a command to
+issue or must leave its low state, when LP_EN is cleared and when an update
+slot opens. The PHY may
+acknowledge the request or not. Once the request has fallen, the controller
+waits until dfi_lp_ctrl_ack is low and at least four cycles have passed
+before it issues anything. No command is on the DFI while dfi_lp_ctrl_req is
+high, nor earlier than 8 cycles after it falls or 7 cycles after the last
+cycle with dfi_lp_ctrl_ack high.
+
+The bound of section 12.5 assumes that dfi_lp_ctrl_ack is low from cycle
+f + LP_WAKEUP_CYCLES on, with f the first cycle in which dfi_lp_ctrl_req is
+low. Firmware sets LP_WAKEUP_CYCLES to the PHY's wakeup time for the
+LP_WAKEUP value it programs.
+
+14.7 Initialisation
+-------------------
+
+The DRAM is brought up by the init player (CTRL.INIT_START, section 8.9), or
+declared ready by skip-init (CTRL.SKIP_INIT, section 8.5). Section 8.9 gives
+the table and the sequence, with the DFI init handshake on dfi_init_start and
+dfi_init_complete and the PHY training handoff on dfi_phymstr_req and
+dfi_phymstr_ack. The handoff is the only PHY master request served outside
+an update slot. The player holds every rank while it runs and spaces its
+commands by the active timing set, which must be committed first. The table
+must raise cke on every rank with a Cke entry. A rank left with cke low takes
+no refresh, and when it is hard a commit waits for its PREA without end.
+
+14.8 Values for DDR4-3200
+-------------------------
+
+With the timing set tim/ddr4_3200.svh and its DFI values, the constants of
+this section are as follows.
+
+.. list-table:: Maintenance constants at DDR4-3200
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Constant
+     - Value
+     - Use
+   * - W
+     - 390 cycles
+     - Window, a frame of 3120 cycles equals tREFI
+   * - T_close
+     - 55 nCK
+     - Refresh slot
+   * - T_wake
+     - 13 cycles
+     - Refresh slot of a rank with PD_EN set, LP_EN clear
+   * - D_upd
+     - 14 cycles
+     - Update slot drain
+   * - X_upd
+     - 151 cycles
+     - Self-refresh exit in the update slot
+   * - D_lp
+     - 17 cycles
+     - DFI low-power entry
+
+Section 12.6 gives T_slot(r) for DDR4-3200.
+
+14.9 Limitations
+----------------
+
+This release has the limitations below.
+
+- The patrol scrubber is not built. SCRUB_EN and SCRUB_COUNT have no effect,
+  the refresh slot holds no scrub time and the commit does not check
+  ScrubFit.
+- A refresh slot longer than W is cut to W without a commit refusal, and its
+  REF or ZQCS may then be lost. Firmware must keep T_slot(r) at most W.
+- UPD_SLOT above W acts as W.
+- The update slot does not wait for the DFI low-power handshake to end.
+  Firmware must keep LP_WAKEUP_CYCLES below D_upd, so that dfi_lp_ctrl_ack
+  is low before a grant rises.
+- The update slot issues no REF of its own between an SRX and the next SRE,
+  and relies on the refresh slots for it. REF_EN must be set whenever the PHY
+  may ask for self-refresh.
+
+15 Units not in this release
 ============================
 
 The units below are not present in this release. Their interfaces are in
 place and tied idle, and their externally visible behaviour is fixed here.
 
-14.1 Soft scheduler
+15.1 Soft scheduler
 -------------------
 
 Each soft rank gets a pool of 32 line requests filled at one line per cycle,
@@ -1731,57 +2147,21 @@ offered second, which is not a read behind a write.
 Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
 one. In BUILD=min each soft rank is served in FCFS order.
 
-14.2 Refresh, ZQ calibration and updates
-----------------------------------------
-
-Each rank is refreshed with REF once per tREFI, the four ranks offset by
-tREFI / 4 so that no two refresh together. A hard rank's refresh is a slot of
-fixed length (section 12.5). At its start the rank's normal commands are
-held, PREA issues once tRAS, tRTP and tWR allow it, the scrub accesses run,
-REF issues, and the rank is released at the end of the slot. A soft rank may
-postpone up to eight refreshes while busy and pull them in when idle. ZQCS
-runs in a refresh slot every ZQ_INTERVAL slots.
-
-Controller updates, PHY updates and PHY master requests are granted only in
-an update slot that opens exactly once per tREFI, whatever the rank roles,
-refresh postponement and self-refresh state. All ranks are held during the
-slot, which lasts at most UPD_SLOT cycles. Before acknowledging
-dfi_phymstr_req the controller precharges all ranks, or puts the ranks into
-self-refresh when dfi_phymstr_state_sel asks for it, and marks all rows
-closed. After a self-refresh exit no read of that rank, whether normal, RMW
-or scrub, issues before tXSDLL, and no other command before tXS.
-
-14.3 Power management
----------------------
-
-A rank enters precharge or active power-down after PD_IDLE idle cycles, no
-earlier than tRDPDEN after a read or tWRPDEN after a write, and leaves it when
-a request or refresh needs it, after at least tCKE in power-down. Commands
-follow the exit after tXP. A hard rank uses power-down only when PD_EN is set,
-which the commit allows only when BOUND plus the power-down exit term fits in
-BUDGET. Soft ranks enter self-refresh on SR_REQ or after SR_IDLE idle cycles
-when SR_EN is set, stay in it for at least tCKESR and exit on demand. When
-every rank is in power-down or self-refresh and LP_EN is set, the DFI
-low-power handshake runs with LP_WAKEUP. Wide data registers load only when
-their data is valid.
-
-14.4 Patrol scrubber
+15.2 Patrol scrubber
 --------------------
 
 In each refresh slot of a rank, before the REF, the scrubber reads
 SCRUB_COUNT lines in address order and rewrites a line in which it corrected
 an error. Its CAS commands use the rank's level 2 turn and its reads follow
-the rules of any read. A commit whose count does not fit the slot is refused
-with ScrubFit (code 5), and scrubbing stops at the end of the slot. The
-scrubber is absent in BUILD=min.
+the rules of any read. Each line adds at most T_line to N_slot of section
+14.2, an ACT, a read, a rewrite and a PRE with the CAS waits of a single
+requestor:
 
-14.5 Init player
-----------------
+::
 
-The init player plays the 64-entry table of section 8.9: reset, CKE, MRS,
-ZQCL, PREA, REF and wait entries, each with a rank mask, so no mode register
-value is fixed in the controller. It runs the DFI init handshake
-(dfi_init_start, dfi_init_complete) first and hands over to PHY training
-through the PHY master handshake last, before any traffic. CTRL.INIT_START
-starts it. Until it is built the DRAM is started with CTRL.SKIP_INIT (section
-8.5).
+   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
+            + 2 (R - 1) T_turn + Q_rd + Q_wr                         nCK
+
+A commit whose count does not fit the slot is refused with ScrubFit (code 5),
+and scrubbing stops at the end of the slot. The scrubber is absent in
+BUILD=min.
