@@ -485,8 +485,9 @@ checked.
    * - 6
      - PdBudget
      - A rank with its RANK_HARD and PD_EN bits set has BOUND + E greater than
-       BUDGET, where E = ceil((CKE + XP) / 4) + LP_WAKEUP_CYCLES if LP_EN is
-       set, and ceil((CKE + XP) / 4) otherwise
+       BUDGET, where E is the power-down exit term T_pd of the interface
+       specification, section 12.5: ceil((max(CKE, 5) + max(XP, 7) + 16) / 4),
+       plus max(LP_WAKEUP_CYCLES + 2, 4) if LP_EN is set
    * - 7
      - Busy
      - Shown while a commit runs. A COMMIT write in that time is ignored.

@@ -241,11 +241,24 @@ module vd_csr_commit
   logic [8:0] exit_nck;
   logic [8:0] exit_cycles;
 
+  // The exit waits at least 5 nCK of tCKE and 7 of tXP as the power unit
+  // counts them, then one level 2 turn of 17 nCK for the PDX itself.
+  localparam logic [8:0] ExitTurnNck = 9'd16;
+  localparam logic [8:0] LpSettle    = 9'd2;
+  localparam logic [8:0] LpLeast     = 9'd4;
+
+  logic [8:0] cke_nck;
+  logic [8:0] xp_nck;
+  logic [8:0] lp_cycles;
+
   always_comb begin
-    exit_nck    = 9'(shadow_i.timing.cke) + 9'(shadow_i.timing.xp);
+    cke_nck     = (shadow_i.timing.cke < 8'd5) ? 9'd5 : 9'(shadow_i.timing.cke);
+    xp_nck      = (shadow_i.timing.xp < 8'd7) ? 9'd7 : 9'(shadow_i.timing.xp);
+    exit_nck    = cke_nck + xp_nck + ExitTurnNck;
     exit_cycles = (exit_nck + 9'd3) >> 2;
+    lp_cycles   = 9'(shadow_i.pwr.lp_wakeup_cycles) + LpSettle;
     if (shadow_i.pwr.lp_en) begin
-      exit_cycles = exit_cycles + 9'(shadow_i.pwr.lp_wakeup_cycles);
+      exit_cycles = exit_cycles + ((lp_cycles < LpLeast) ? LpLeast : lp_cycles);
     end
   end
 

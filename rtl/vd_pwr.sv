@@ -102,6 +102,7 @@ module vd_pwr
       .sys_maint_i(sys_maint_i[r]),
       .sys_hold_i (sys_hold_i[r]),
       .sys_ack_o  (sys_ack_o[r]),
+      .upd_open_i (upd_open_i),
       .maint_o    (maint_o[r]),
       .hold_o     (hold_o[r]),
       .maint_ack_i(maint_ack_i[r]),

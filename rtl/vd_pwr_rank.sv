@@ -26,6 +26,7 @@ module vd_pwr_rank
   input  maint_req_t sys_maint_i,
   input  logic       sys_hold_i,
   output logic       sys_ack_o,
+  input  logic       upd_open_i,
 
   // Arbiter
   output maint_req_t maint_o,
@@ -110,7 +111,9 @@ module vd_pwr_rank
   logic              held;
 
   assign ref_exit  = ready_i && ref_maint_i.valid && is_exit(ref_maint_i.cmd) && low_o;
-  assign fwd_sys   = sys_maint_i.valid && !ref_exit;
+  // Commit and init requests wait out an update slot, so nothing but the
+  // slot's own commands reaches the DFI while a grant may be up.
+  assign fwd_sys   = sys_maint_i.valid && !ref_exit && !upd_open_i;
   assign fwd       = fwd_sys ? sys_maint_i : ref_maint_i;
   assign fwd_valid = fwd_sys || (ready_i && ref_maint_i.valid);
   assign own_low   = own_q && low_o;

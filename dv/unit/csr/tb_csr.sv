@@ -272,6 +272,22 @@ module tb_csr;
 
   tb_csr_apb_master apb_master;
 
+  // Power-down exit term of the bound, in cycles: tCKE and tXP as counted by
+  // the power unit (at least 5 and 7 nCK), one level 2 turn of 17 nCK, and the
+  // DFI low-power wakeup with its settling time.
+  function automatic int pd_exit_cycles(cfg_t c);
+    int cke_nck;
+    int xp_nck;
+    int lp_cycles;
+    cke_nck = (int'(c.timing.cke) < 5) ? 5 : int'(c.timing.cke);
+    xp_nck  = (int'(c.timing.xp) < 7) ? 7 : int'(c.timing.xp);
+    pd_exit_cycles = (cke_nck + xp_nck + 17 - 1 + 3) / 4;
+    if (c.pwr.lp_en) begin
+      lp_cycles = int'(c.pwr.lp_wakeup_cycles) + 2;
+      pd_exit_cycles += (lp_cycles < 4) ? 4 : lp_cycles;
+    end
+  endfunction
+
   function automatic void check(bit ok, string what);
     tb_csr_apb_master::check(ok, what);
   endfunction
@@ -581,8 +597,7 @@ module tb_csr;
     if (int'(c.dfi.tphy_wrlat) + int'(c.dfi.tphy_wrdata) < MinWrDataLat) fail[CommitTimingRel] = 1;
     if (int'(c.dfi.tphy_wrlat) + int'(c.dfi.tphy_wrdata) > MaxWrDataLat) fail[CommitTimingRel] = 1;
 
-    exit_cycles = (int'(c.timing.cke) + int'(c.timing.xp) + 3) / 4;
-    if (c.pwr.lp_en) exit_cycles += c.pwr.lp_wakeup_cycles;
+    exit_cycles = pd_exit_cycles(c);
     for (int r = 0; r < NumRanks; r++) begin
       if (c.rank_hard[r] && c.pwr.pd_en[r]
           && int'(c.pwr.hard_bound[r]) + exit_cycles > int'(c.pwr.hard_budget[r])) begin
@@ -1230,9 +1245,9 @@ module tb_csr;
     cases.push_back(c);
     names.push_back("write data latency too large");
 
-    exit_cycles          = (int'(TimingSet.cke) + int'(TimingSet.xp) + 3) / 4;
     c                    = base_cfg();
     c.pwr.pd_en          = 4'b0010;
+    exit_cycles          = pd_exit_cycles(c);
     c.pwr.hard_budget[1] = c.pwr.hard_bound[1] + 16'(exit_cycles);
     cases.push_back(c);
     names.push_back("power-down budget just met");
@@ -1243,7 +1258,7 @@ module tb_csr;
 
     c.pwr.lp_en            = 1'b1;
     c.pwr.lp_wakeup_cycles = 8'd3;
-    c.pwr.hard_budget[1]   = c.pwr.hard_bound[1] + 16'(exit_cycles) + 16'd3;
+    c.pwr.hard_budget[1]   = c.pwr.hard_bound[1] + 16'(pd_exit_cycles(c));
     cases.push_back(c);
     names.push_back("power-down budget with DFI wakeup");
 
