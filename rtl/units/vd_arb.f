@@ -1,0 +1,2 @@
+../vd_arb_l3.sv
+../vd_arb.sv

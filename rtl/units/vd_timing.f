@@ -1,0 +1,2 @@
+../vd_timing_pkg.sv
+../vd_timing.sv

@@ -1,0 +1,604 @@
+// =============================================================================
+// vd_arb.sv : three-level command arbiter and phase placement
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_arb
+  import vd_pkg::*;
+  import vd_timing_pkg::*;
+#(
+    parameter int unsigned Ranks        = vd_pkg::NumRanks,
+    parameter int unsigned Requestors   = vd_pkg::NumPorts,
+    parameter int unsigned CntWidth     = 7,
+    parameter int unsigned LongCntWidth = 11
+) (
+    input logic             clk_i,
+    // Assertions read the reset synchronously in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic             rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input vd_reg_pkg::cfg_t cfg_i,
+
+    input  cand_t      [Requestors-1:0]      hard_i,
+    input  cand_t      [     Ranks-1:0][1:0] soft_cas_i,
+    input  cand_t      [     Ranks-1:0][1:0] soft_pa_i,
+    input  maint_req_t [     Ranks-1:0]      maint_i,
+    input  logic       [     Ranks-1:0]      hold_i,
+    output logic       [     Ranks-1:0]      maint_ack_o,
+    input  logic                             rd_block_i,
+
+    output issue_t cas_issue_o,
+    output issue_t pa_issue_o
+);
+
+  localparam int unsigned RankWidth = $clog2(Ranks);
+  localparam int unsigned ReqWidth = $clog2(Requestors);
+
+  typedef logic [RankWidth-1:0] rank_idx_t;
+  typedef logic [ReqWidth-1:0] req_idx_t;
+
+  // Candidate registered one cycle ahead of its decision. A hard slot keeps
+  // the requestor and reads row, column and tag from its head at issue,
+  // which vd_hcmd holds until the command issues.
+  typedef struct packed {
+    logic     valid;
+    src_e     src;
+    req_idx_t id;
+    cmd_e     cmd;
+    bg_t      bg;
+    ba_t      ba;
+    eval_t    eval;
+  } slot_t;
+
+  typedef struct packed {
+    row_t     row;
+    lcol_t    col;
+    cas_tag_t tag;
+  } payload_t;
+
+  typedef struct packed {
+    logic       valid;
+    maint_req_t req;
+    eval_t      eval;
+  } maint_slot_t;
+
+  // Rank rotation wraps by truncation
+  if ((1 << RankWidth) != Ranks) begin : g_bad_ranks
+    $error("vd_arb: Ranks must be a power of two");
+  end
+
+  // ===========================================================================
+  // Previous decision
+  // ===========================================================================
+  // Fields of the previous decision that the current one reads
+  typedef struct packed {
+    logic     valid;
+    cmd_e     cmd;
+    phase_t   phase;
+    rank_t    rank;
+    bg_t      bg;
+    ba_t      ba;
+    src_e     src;
+    req_idx_t id;
+  } prev_t;
+
+  issue_t cas_issue, pa_issue;
+  prev_t prev_cas_q, prev_pa_q;
+  cas_tag_t prev_tag_q;
+  logic [Requestors-1:0] skip;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_cas_q <= '0;
+      prev_pa_q  <= '0;
+      prev_tag_q <= '0;
+    end else begin
+      prev_cas_q <= '{
+          valid: cas_issue.valid,
+          cmd: cas_issue.cmd,
+          phase: cas_issue.phase,
+          rank: cas_issue.rank,
+          bg: cas_issue.bg,
+          ba: cas_issue.ba,
+          src: cas_issue.src,
+          id: req_idx_t'(cas_issue.id)
+      };
+      prev_pa_q <= '{
+          valid: pa_issue.valid,
+          cmd: pa_issue.cmd,
+          phase: pa_issue.phase,
+          rank: pa_issue.rank,
+          bg: pa_issue.bg,
+          ba: pa_issue.ba,
+          src: pa_issue.src,
+          id: req_idx_t'(pa_issue.id)
+      };
+      prev_tag_q <= cas_issue.tag;
+    end
+  end
+
+  // A head may still show the command that issued last cycle, so it is
+  // passed over for one cycle.
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) begin
+      skip[p] = (prev_cas_q.valid && prev_cas_q.src == SrcHard &&
+                 prev_cas_q.id == req_idx_t'(p)) ||
+                (prev_pa_q.valid && prev_pa_q.src == SrcHard &&
+                 prev_pa_q.id == req_idx_t'(p));
+    end
+  end
+
+  // ===========================================================================
+  // Timing state and candidate evaluation
+  // ===========================================================================
+  eval_t       [Requestors-1:0]      hard_eval;
+  eval_t       [     Ranks-1:0][1:0] soft_cas_eval;
+  eval_t       [     Ranks-1:0][1:0] soft_pa_eval;
+  eval_t       [     Ranks-1:0]      maint_eval;
+  effect_tab_t                       effect;
+  phase_num_t  [           1:0][1:0] bus;
+  logic        [           1:0]      follow_ok;
+  rank_idx_t                         last_rank;
+
+  vd_timing #(
+      .Ranks       (Ranks),
+      .Requestors  (Requestors),
+      .CntWidth    (CntWidth),
+      .LongCntWidth(LongCntWidth)
+  ) u_timing (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .timing_i       (cfg_i.timing),
+      .hard_i         (hard_i),
+      .soft_cas_i     (soft_cas_i),
+      .soft_pa_i      (soft_pa_i),
+      .maint_i        (maint_i),
+      .hard_eval_o    (hard_eval),
+      .soft_cas_eval_o(soft_cas_eval),
+      .soft_pa_eval_o (soft_pa_eval),
+      .maint_eval_o   (maint_eval),
+      .cas_issue_i    (cas_issue),
+      .pa_issue_i     (pa_issue),
+      .effect_o       (effect),
+      .bus_o          (bus),
+      .follow_ok_o    (follow_ok),
+      .last_rank_o    (last_rank)
+  );
+
+  // ===========================================================================
+  // Level 3: hard requestor queues
+  // ===========================================================================
+  logic [Ranks-1:0][1:0][Requestors-1:0] cas_pick, pa_pick;
+
+  vd_arb_l3 #(
+      .Ranks(Ranks),
+      .Requestors(Requestors)
+  ) u_l3 (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .cfg_i     (cfg_i),
+      .hard_i    (hard_i),
+      .eval_i    (hard_eval),
+      .skip_i    (skip),
+      .cas_pick_o(cas_pick),
+      .pa_pick_o (pa_pick)
+  );
+
+  // ===========================================================================
+  // Candidate slots
+  // ===========================================================================
+  slot_t       cas_slot_d  [Ranks] [2];
+  slot_t       cas_slot_q  [Ranks] [2];
+  slot_t       pa_slot_d   [Ranks] [2];
+  slot_t       pa_slot_q   [Ranks] [2];
+  payload_t    soft_cas_q  [Ranks] [2];
+  payload_t    soft_pa_q   [Ranks] [2];
+  maint_slot_t maint_slot_d[Ranks];
+  maint_slot_t maint_slot_q[Ranks];
+
+  function automatic slot_t pick_hard(input logic [Requestors-1:0] pick,
+                                      input cand_t [Requestors-1:0] cand,
+                                      input eval_t [Requestors-1:0] eval);
+    slot_t slot;
+    slot     = '0;
+    slot.src = SrcHard;
+    for (int p = 0; p < Requestors; p++) begin
+      if (pick[p]) begin
+        slot.valid = 1'b1;
+        slot.id    = slot.id | req_idx_t'(p);
+        slot.cmd   = cmd_e'(slot.cmd | cand[p].cmd);
+        slot.bg    = slot.bg | cand[p].bg;
+        slot.ba    = slot.ba | cand[p].ba;
+        slot.eval  = slot.eval | eval[p];
+      end
+    end
+    return slot;
+  endfunction
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        if (cfg_i.rank_hard[r]) begin
+          cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
+          pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_i, hard_eval);
+        end else begin
+          cas_slot_d[r][k]       = '0;
+          cas_slot_d[r][k].valid = soft_cas_i[r][k].valid && is_cas(soft_cas_i[r][k].cmd);
+          cas_slot_d[r][k].src   = SrcSoft;
+          cas_slot_d[r][k].cmd   = soft_cas_i[r][k].cmd;
+          cas_slot_d[r][k].bg    = soft_cas_i[r][k].bg;
+          cas_slot_d[r][k].ba    = soft_cas_i[r][k].ba;
+          cas_slot_d[r][k].eval  = soft_cas_eval[r][k];
+          pa_slot_d[r][k]        = '0;
+          pa_slot_d[r][k].valid  = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
+          pa_slot_d[r][k].src    = SrcSoft;
+          pa_slot_d[r][k].cmd    = soft_pa_i[r][k].cmd;
+          pa_slot_d[r][k].bg     = soft_pa_i[r][k].bg;
+          pa_slot_d[r][k].ba     = soft_pa_i[r][k].ba;
+          pa_slot_d[r][k].eval   = soft_pa_eval[r][k];
+        end
+      end
+      maint_slot_d[r] = '{valid: maint_i[r].valid, req: maint_i[r], eval: maint_eval[r]};
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Ranks; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          cas_slot_q[r][k] <= '0;
+          pa_slot_q[r][k]  <= '0;
+          soft_cas_q[r][k] <= '0;
+          soft_pa_q[r][k]  <= '0;
+        end
+        maint_slot_q[r] <= '0;
+      end
+    end else begin
+      cas_slot_q   <= cas_slot_d;
+      pa_slot_q    <= pa_slot_d;
+      maint_slot_q <= maint_slot_d;
+      for (int r = 0; r < Ranks; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          soft_cas_q[r][k] <= '{row: '0, col: soft_cas_i[r][k].col, tag: soft_cas_i[r][k].tag};
+          soft_pa_q[r][k]  <= '{row: soft_pa_i[r][k].row, col: '0, tag: '0};
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Slots seen from the decision cycle
+  // ===========================================================================
+  // A slot is dropped when it issued in the previous cycle, or when its bank
+  // or rank took a PRE, ACT or maintenance command then. The second slot
+  // stands in for a dropped first one. A soft CAS is known by its tag, which
+  // names one line of one port.
+  logic [Ranks-1:0] prev_cas_here, prev_pa_here, prev_act_here;
+  logic prev_cas_wr, prev_pa_maint, prev_pa_bank;
+
+  logic [Ranks-1:0] cas_has, cas_iss, cas_follow, cas_alt, cas_next_wr, cas_next_live;
+  phase_mask_t cas_mask     [Ranks];
+  slot_t       cas_pick_slot[Ranks];
+
+  logic [Ranks-1:0] pa_has, pa_maint, pa_alt;
+  phase_mask_t pa_mask     [Ranks];
+  slot_t       pa_pick_slot[Ranks];
+
+  always_comb begin
+    prev_cas_wr   = (prev_cas_q.cmd == CmdWr);
+    prev_pa_maint = (prev_pa_q.src == SrcMaint);
+    prev_pa_bank  = is_pa(prev_pa_q.cmd);
+    for (int r = 0; r < Ranks; r++) begin
+      prev_cas_here[r] = prev_cas_q.valid && (rank_idx_t'(prev_cas_q.rank) == rank_idx_t'(r));
+      prev_pa_here[r]  = prev_pa_q.valid && (rank_idx_t'(prev_pa_q.rank) == rank_idx_t'(r));
+      prev_act_here[r] = prev_pa_here[r] && (prev_pa_q.cmd == CmdAct);
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      logic        live    [2];
+      logic        usable  [2];
+      logic        follow  [2];
+      phase_mask_t mask    [2];
+      phase_mask_t pa_legal[2];
+
+      // CAS slots
+      for (int k = 0; k < 2; k++) begin
+        slot_t slot;
+        logic wr, issued, touched;
+        phase_num_t effect_phase, bus_phase, follow_phase;
+
+        slot = cas_slot_q[r][k];
+        wr = (slot.cmd == CmdWr);
+        issued  = prev_cas_q.valid && (prev_cas_q.src == slot.src) &&
+                  ((slot.src == SrcHard) ? (prev_cas_q.id == slot.id) :
+                   (prev_cas_here[r] && (prev_cas_q.cmd == slot.cmd) &&
+                    (prev_tag_q == soft_cas_q[r][k].tag)));
+        touched = prev_pa_here[r] && (prev_pa_maint || (prev_pa_bank &&
+                  (prev_pa_q.bg == slot.bg) && (prev_pa_q.ba == slot.ba)));
+        live[k] = slot.valid && !issued && !touched;
+
+        effect_phase = prev_cas_here[r] ?
+                       effect.cas_cas[prev_cas_q.bg == slot.bg][prev_cas_wr][wr][prev_cas_q.phase] :
+                       '0;
+        bus_phase = bus[last_rank!=rank_idx_t'(r)][wr];
+        follow_phase = bus[1][wr];
+
+        mask[k] = slot.eval.mask & phase_from(effect_phase) & phase_from(bus_phase);
+        usable[k] = live[k] && !hold_i[r] && !(rd_block_i && !wr);
+        follow[k] = usable[k] && follow_ok[wr] && (slot.eval.early <= follow_phase) &&
+                    (effect_phase <= follow_phase);
+      end
+
+      // FCFS: the second slot is used only when the first was dropped
+      cas_alt[r]       = !live[0];
+      cas_pick_slot[r] = cas_alt[r] ? cas_slot_q[r][1] : cas_slot_q[r][0];
+      cas_has[r]       = cas_alt[r] ? usable[1] : usable[0];
+      cas_mask[r]      = cas_has[r] ? (cas_alt[r] ? mask[1] : mask[0]) : '0;
+      cas_iss[r]       = (cas_mask[r] != '0);
+      cas_follow[r]    = cas_alt[r] ? follow[1] : follow[0];
+      cas_next_live[r] = !cas_alt[r] && live[1];
+      cas_next_wr[r]   = cas_next_live[r] && (cas_slot_q[r][1].cmd == CmdWr);
+
+      // PRE/ACT slots
+      for (int k = 0; k < 2; k++) begin
+        logic act, touched;
+        phase_num_t act_phase, pre_phase;
+        bg_t bg;
+        ba_t ba;
+
+        bg = pa_slot_q[r][k].bg;
+        ba = pa_slot_q[r][k].ba;
+        act = (pa_slot_q[r][k].cmd == CmdAct);
+        touched = prev_pa_here[r] && (prev_pa_maint || (prev_pa_bank &&
+                  (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba)));
+
+        act_phase = (act && prev_act_here[r]) ?
+                    effect.act_act[prev_pa_q.bg == bg][prev_pa_q.phase] : '0;
+        pre_phase = (!act && prev_cas_here[r] && (prev_cas_q.bg == bg) && (prev_cas_q.ba == ba)) ?
+                    effect.cas_pre[prev_cas_wr][prev_cas_q.phase] : '0;
+
+        pa_legal[k] = (prev_act_here[r] ? pa_slot_q[r][k].eval.mask_act :
+                                          pa_slot_q[r][k].eval.mask) &
+                      phase_from(act_phase) & phase_from(pre_phase);
+        if (!pa_slot_q[r][k].valid || touched) pa_legal[k] = '0;
+      end
+
+      // A maintenance request takes the rank's place. It waits out a cycle
+      // after any command of its rank, whose limits the slot does not hold.
+      pa_maint[r]     = maint_slot_q[r].valid;
+      pa_alt[r]       = 1'b0;
+      pa_pick_slot[r] = pa_slot_q[r][0];
+      pa_mask[r]      = '0;
+      if (pa_maint[r]) begin
+        if (!prev_cas_here[r] && !prev_pa_here[r]) pa_mask[r] = maint_slot_q[r].eval.mask;
+      end else if (pa_legal[0] != '0) begin
+        if (!hold_i[r]) pa_mask[r] = pa_legal[0];
+      end else begin
+        pa_alt[r]       = 1'b1;
+        pa_pick_slot[r] = pa_slot_q[r][1];
+        if (!hold_i[r]) pa_mask[r] = pa_legal[1];
+      end
+      pa_has[r] = (pa_mask[r] != '0);
+    end
+  end
+
+  // ===========================================================================
+  // Level 2 and level 1: CAS
+  // ===========================================================================
+  // The rank in turn is served when its data can follow the last burst
+  // within tRTR. Otherwise the next rank in order that can follow is served
+  // and the turn stays. When no rank can follow, the rank in turn is served
+  // if it can issue, else the next rank in order that can.
+  //
+  // After its own service the rank in turn keeps the turn for one more CAS
+  // when its second queued CAS is not a read behind a write. Each rank's
+  // write-to-read wait then starts at the end of its turn, and the other
+  // ranks' turns fill it.
+  function automatic rank_idx_t first_from(input logic [Ranks-1:0] vec, input rank_idx_t start);
+    rank_idx_t index;
+    logic      found;
+    index = start;
+    found = 1'b0;
+    for (int i = 0; i < Ranks; i++) begin
+      rank_idx_t r;
+      r = start + rank_idx_t'(i);
+      if (vec[r] && !found) begin
+        index = r;
+        found = 1'b1;
+      end
+    end
+    return index;
+  endfunction
+
+  rank_idx_t turn_q, turn_d, turn_rank;
+  logic kept_q, kept_d;
+  logic cas_go, cas_keep;
+  rank_idx_t               cas_rank;
+  phase_mask_t             cas_phase;
+  logic        [Ranks-1:0] others;
+
+  always_comb begin
+    rank_idx_t by_follow, by_legal;
+
+    turn_rank = first_from(cas_has, turn_q);
+    others    = cas_has & ~(Ranks'(1) << turn_rank);
+    by_follow = first_from(others & cas_follow & cas_iss, turn_rank);
+    by_legal  = first_from(others & cas_iss, turn_rank);
+
+    cas_go   = 1'b0;
+    cas_rank = turn_rank;
+    if (cas_has == '0) begin
+      cas_go = 1'b0;
+    end else if (cas_follow[turn_rank]) begin
+      cas_go = cas_iss[turn_rank];
+    end else if ((others & cas_follow & cas_iss) != '0) begin
+      cas_go   = 1'b1;
+      cas_rank = by_follow;
+    end else if ((others & cas_follow) != '0) begin
+      // A rank that can follow waits for its phase in a later cycle
+      cas_go = 1'b0;
+    end else if (cas_iss[turn_rank]) begin
+      cas_go = 1'b1;
+    end else if ((others & cas_iss) != '0) begin
+      cas_go   = 1'b1;
+      cas_rank = by_legal;
+    end
+
+    cas_phase = cas_go ? first_phase(cas_mask[cas_rank]) : '0;
+    cas_keep  = cas_next_live[cas_rank] && !(kept_q && turn_rank == turn_q) &&
+                !((cas_pick_slot[cas_rank].cmd == CmdWr) && !cas_next_wr[cas_rank]);
+
+    turn_d = turn_q;
+    kept_d = kept_q;
+    if (cas_go && cas_rank == turn_rank) begin
+      turn_d = cas_keep ? turn_rank : turn_rank + rank_idx_t'(1);
+      kept_d = cas_keep;
+    end else if (cas_go && turn_rank != turn_q) begin
+      turn_d = turn_rank;
+      kept_d = 1'b0;
+    end
+  end
+
+  // ===========================================================================
+  // Level 2 and level 1: PRE, ACT and maintenance
+  // ===========================================================================
+  rank_idx_t pa_ptr_q, pa_ptr_d, pa_rank;
+  logic        [Ranks-1:0] pa_elig;
+  logic                    pa_go;
+  phase_mask_t             pa_phase;
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      logic same_rank;
+      same_rank = cas_go && (cas_rank == rank_idx_t'(r));
+      pa_elig[r] = pa_has[r] && ((pa_mask[r] & ~cas_phase) != '0) &&
+                   !(same_rank && (pa_maint[r] ||
+                                   (pa_pick_slot[r].bg == cas_pick_slot[cas_rank].bg &&
+                                    pa_pick_slot[r].ba == cas_pick_slot[cas_rank].ba)));
+    end
+    pa_rank  = first_from(pa_elig, pa_ptr_q);
+    pa_go    = (pa_elig != '0);
+    pa_phase = pa_go ? first_phase(pa_mask[pa_rank] & ~cas_phase) : '0;
+    pa_ptr_d = pa_go ? pa_rank + rank_idx_t'(1) : pa_ptr_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      turn_q   <= '0;
+      kept_q   <= 1'b0;
+      pa_ptr_q <= '0;
+    end else begin
+      turn_q   <= turn_d;
+      kept_q   <= kept_d;
+      pa_ptr_q <= pa_ptr_d;
+    end
+  end
+
+  // ===========================================================================
+  // Decided commands
+  // ===========================================================================
+  req_idx_t cas_req, pa_req;
+
+  assign cas_req = cas_pick_slot[cas_rank].id;
+  assign pa_req  = pa_pick_slot[pa_rank].id;
+
+  always_comb begin
+    cas_issue = '0;
+    if (cas_go) begin
+      cas_issue.valid = 1'b1;
+      cas_issue.cmd   = cas_pick_slot[cas_rank].cmd;
+      cas_issue.phase = phase_index(cas_phase);
+      cas_issue.rank  = rank_t'(cas_rank);
+      cas_issue.bg    = cas_pick_slot[cas_rank].bg;
+      cas_issue.ba    = cas_pick_slot[cas_rank].ba;
+      cas_issue.src   = cas_pick_slot[cas_rank].src;
+      if (cas_pick_slot[cas_rank].src == SrcHard) begin
+        cas_issue.col = hard_i[cas_req].col;
+        cas_issue.tag = hard_i[cas_req].tag;
+        cas_issue.id  = PoolIdxWidth'(cas_req);
+      end else begin
+        cas_issue.col = soft_cas_q[cas_rank][cas_alt[cas_rank]].col;
+        cas_issue.tag = soft_cas_q[cas_rank][cas_alt[cas_rank]].tag;
+      end
+    end
+
+    pa_issue = '0;
+    if (pa_go) begin
+      pa_issue.valid = 1'b1;
+      pa_issue.phase = phase_index(pa_phase);
+      pa_issue.rank  = rank_t'(pa_rank);
+      if (pa_maint[pa_rank]) begin
+        pa_issue.cmd = maint_slot_q[pa_rank].req.cmd;
+        pa_issue.bg  = maint_slot_q[pa_rank].req.bg;
+        pa_issue.ba  = maint_slot_q[pa_rank].req.ba;
+        pa_issue.row = maint_slot_q[pa_rank].req.row;
+        pa_issue.src = SrcMaint;
+      end else begin
+        pa_issue.cmd = pa_pick_slot[pa_rank].cmd;
+        pa_issue.bg  = pa_pick_slot[pa_rank].bg;
+        pa_issue.ba  = pa_pick_slot[pa_rank].ba;
+        pa_issue.src = pa_pick_slot[pa_rank].src;
+        if (pa_pick_slot[pa_rank].src == SrcHard) begin
+          pa_issue.row = hard_i[pa_req].row;
+          pa_issue.id  = PoolIdxWidth'(pa_req);
+        end else begin
+          pa_issue.row = soft_pa_q[pa_rank][pa_alt[pa_rank]].row;
+        end
+      end
+    end
+
+    for (int r = 0; r < Ranks; r++) begin
+      maint_ack_o[r] = pa_go && pa_maint[r] && (pa_rank == rank_idx_t'(r));
+    end
+  end
+
+  assign cas_issue_o = cas_issue;
+  assign pa_issue_o  = pa_issue;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT(a_one_command_per_phase,
+             !(cas_issue.valid && pa_issue.valid) || (cas_issue.phase != pa_issue.phase), clk_i,
+             rst_ni)
+  `VD_ASSERT(
+      a_no_pa_to_cas_bank, !(cas_issue.valid && pa_issue.valid && is_pa(pa_issue.cmd
+      ) && cas_issue.rank == pa_issue.rank && cas_issue.bg == pa_issue.bg && cas_issue.ba == pa_issue.ba),
+      clk_i, rst_ni)
+  `VD_ASSERT(a_cas_is_cas, !cas_issue.valid || is_cas(cas_issue.cmd), clk_i, rst_ni)
+  `VD_ASSERT(a_hold_cas, !(cas_issue.valid && hold_i[cas_issue.rank]), clk_i, rst_ni)
+  `VD_ASSERT(a_hold_pa, !(pa_issue.valid && pa_issue.src != SrcMaint && hold_i[pa_issue.rank]),
+             clk_i, rst_ni)
+  `VD_ASSERT(a_rd_block, !(cas_issue.valid && cas_issue.cmd == CmdRd && rd_block_i), clk_i, rst_ni)
+  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_o, clk_i, rst_ni)
+  `VD_ASSERT(
+      a_hard_cas_queued,
+      !(cas_issue.valid && cas_issue.src == SrcHard) || cfg_i.port[req_idx_t'(cas_issue.id)].rank == cas_issue.rank,
+      clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_cas_known, cas_issue_o.valid, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_pa_known, pa_issue_o.valid, clk_i, rst_ni)
+
+  // A hard head holds until it issues, so the slot still matches it
+  `VD_ASSERT(
+      a_cas_head_held,
+      !(cas_issue.valid && cas_issue.src == SrcHard) || (hard_i[req_idx_t'(cas_issue.id)].valid && hard_i[req_idx_t'(cas_issue.id)].cmd == cas_issue.cmd && hard_i[req_idx_t'(cas_issue.id)].bg == cas_issue.bg && hard_i[req_idx_t'(cas_issue.id)].ba == cas_issue.ba),
+      clk_i, rst_ni)
+  `VD_ASSERT(
+      a_pa_head_held,
+      !(pa_issue.valid && pa_issue.src == SrcHard) || (hard_i[req_idx_t'(pa_issue.id)].valid && hard_i[req_idx_t'(pa_issue.id)].cmd == pa_issue.cmd && hard_i[req_idx_t'(pa_issue.id)].bg == pa_issue.bg && hard_i[req_idx_t'(pa_issue.id)].ba == pa_issue.ba),
+      clk_i, rst_ni)
+
+  // Two decisions in a row never issue the same hard command twice
+  `VD_ASSERT(
+      a_no_double_cas,
+      !(cas_issue.valid && prev_cas_q.valid && cas_issue.src == SrcHard && prev_cas_q.src == SrcHard && req_idx_t'(cas_issue.id) == prev_cas_q.id),
+      clk_i, rst_ni)
+  `VD_ASSERT(
+      a_no_double_pa,
+      !(pa_issue.valid && prev_pa_q.valid && pa_issue.src == SrcHard && prev_pa_q.src == SrcHard && req_idx_t'(pa_issue.id) == prev_pa_q.id),
+      clk_i, rst_ni)
+
+endmodule

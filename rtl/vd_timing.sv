@@ -1,0 +1,807 @@
+// =============================================================================
+// vd_timing.sv : DRAM constraint state and candidate evaluation
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_timing
+  import vd_pkg::*;
+  import vd_timing_pkg::*;
+#(
+    parameter int unsigned Ranks        = vd_pkg::NumRanks,
+    parameter int unsigned Requestors   = vd_pkg::NumPorts,
+    parameter int unsigned CntWidth     = 7,
+    parameter int unsigned LongCntWidth = 11
+) (
+    input logic                clk_i,
+    // Assertions read the reset synchronously in disable iff
+    /* verilator lint_off SYNCASYNCNET */
+    input logic                rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    // tREFI belongs to the refresh timer
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vd_reg_pkg::timing_t timing_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Candidates of the next decision cycle
+    input  cand_t      [Requestors-1:0]      hard_i,
+    input  cand_t      [     Ranks-1:0][1:0] soft_cas_i,
+    input  cand_t      [     Ranks-1:0][1:0] soft_pa_i,
+    input  maint_req_t [     Ranks-1:0]      maint_i,
+    output eval_t      [Requestors-1:0]      hard_eval_o,
+    output eval_t      [     Ranks-1:0][1:0] soft_cas_eval_o,
+    output eval_t      [     Ranks-1:0][1:0] soft_pa_eval_o,
+    output eval_t      [     Ranks-1:0]      maint_eval_o,
+
+    // Decision of the current cycle. Row, column and tag carry no timing.
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_t cas_issue_i,
+    input issue_t pa_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Current cycle: effect of the previous decision and data bus limits
+    output effect_tab_t                          effect_o,
+    output phase_num_t  [              1:0][1:0] bus_o,        // [other rank][write]
+    output logic        [              1:0]      follow_ok_o,  // tRTR point not yet passed
+    output logic        [$clog2(Ranks)-1:0]      last_rank_o
+);
+
+  localparam int unsigned ReqWidth = $clog2(Requestors);
+  localparam int unsigned RankWidth = $clog2(Ranks);
+
+  typedef logic [CntWidth-1:0] cnt_t;
+  typedef logic [LongCntWidth-1:0] long_t;
+  typedef logic [RankWidth-1:0] rank_idx_t;
+  typedef logic [ReqWidth-1:0] req_idx_t;
+
+  localparam cnt_t CntMax = '1;
+  localparam long_t LongMax = '1;
+  localparam th_t CntFit = th_t'(CntMax) + th_t'(1);
+  localparam th_t LongFit = th_t'(LongMax) + th_t'(1);
+
+  // ===========================================================================
+  // Constraints
+  // ===========================================================================
+  typedef struct packed {
+    th_t rc_rcd;     // tRC - tRCD
+    th_t rc_ras;     // tRC - tRAS
+    th_t ras;
+    th_t rc;
+    th_t rp;
+    th_t rtp;
+    th_t wr_pre;     // write to PRE: CWL + 4 + tWR
+    th_t ccd_s;
+    th_t ccd_l;
+    th_t rtw_s;      // read to write: tRTW, at least tCCD
+    th_t rtw_l;
+    th_t wtr_s;      // write to read: CWL + 4 + tWTR
+    th_t wtr_l;
+    th_t rrd_s;
+    th_t rrd_l;
+    th_t faw;
+    th_t rfc;
+    th_t xp;
+    th_t xs;
+    th_t xsdll;
+    th_t mod;
+    th_t mrd;
+    th_t zqcs;
+    th_t cke;
+    th_t ckesr;
+    th_t rdpden;
+    th_t wrpden;
+    th_t own_rd_rd;  // own data through before the next CAS
+    th_t own_rd_wr;
+    th_t own_wr_wr;
+  } limit_set_t;
+
+  limit_set_t lim_d, lim_q;
+  effect_tab_t effect_d, effect_q;
+  bus_tab_t bus_tab_d, bus_tab_q;
+
+  function automatic th_t th_max(input th_t a, input th_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // Limit of a command on phase p, counted from the start of the next cycle
+  function automatic th_t from_next(input th_t limit, input phase_t phase);
+    th_t sum;
+    sum = limit + th_t'(phase);
+    return (sum > th_t'(NumPhases)) ? sum - th_t'(NumPhases) : '0;
+  endfunction
+
+  always_comb begin
+    th_t cl, cwl, burst;
+
+    cl              = th_t'(timing_i.cl);
+    cwl             = th_t'(timing_i.cwl);
+    burst           = th_t'(BurstBeats / 2);
+
+    lim_d.rc_rcd    = (timing_i.rc > timing_i.rcd) ? th_t'(timing_i.rc) - th_t'(timing_i.rcd) : '0;
+    lim_d.rc_ras    = (timing_i.rc > timing_i.ras) ? th_t'(timing_i.rc) - th_t'(timing_i.ras) : '0;
+    lim_d.ras       = th_t'(timing_i.ras);
+    lim_d.rc        = th_t'(timing_i.rc);
+    lim_d.rp        = th_t'(timing_i.rp);
+    lim_d.rtp       = th_t'(timing_i.rtp);
+    lim_d.wr_pre    = cwl + burst + th_t'(timing_i.wr);
+    lim_d.ccd_s     = th_t'(timing_i.ccd_s);
+    lim_d.ccd_l     = th_t'(timing_i.ccd_l);
+    lim_d.rtw_s     = th_max(th_t'(timing_i.rtw), th_t'(timing_i.ccd_s));
+    lim_d.rtw_l     = th_max(th_t'(timing_i.rtw), th_t'(timing_i.ccd_l));
+    lim_d.wtr_s     = cwl + burst + th_t'(timing_i.wtr_s);
+    lim_d.wtr_l     = cwl + burst + th_t'(timing_i.wtr_l);
+    lim_d.rrd_s     = th_t'(timing_i.rrd_s);
+    lim_d.rrd_l     = th_t'(timing_i.rrd_l);
+    lim_d.faw       = th_t'(timing_i.faw);
+    lim_d.rfc       = th_t'(timing_i.rfc);
+    lim_d.xp        = th_t'(timing_i.xp);
+    lim_d.xs        = th_t'(timing_i.xs);
+    lim_d.xsdll     = th_t'(timing_i.xsdll);
+    lim_d.mod       = th_t'(timing_i.mod);
+    lim_d.mrd       = th_t'(timing_i.mrd);
+    lim_d.zqcs      = th_t'(timing_i.zqcs);
+    lim_d.cke       = th_t'(timing_i.cke);
+    lim_d.ckesr     = th_t'(timing_i.ckesr);
+    lim_d.rdpden    = th_t'(timing_i.rdpden);
+    lim_d.wrpden    = th_t'(timing_i.wrpden);
+    lim_d.own_rd_rd = cl + burst;
+    lim_d.own_rd_wr = th_max(cl + burst, th_t'(timing_i.rtw));
+    lim_d.own_wr_wr = cwl + burst;
+
+    // Previous decision seen from the next cycle
+    for (int p = 0; p < NumPhases; p++) begin
+      phase_t ph;
+      ph                           = phase_t'(p);
+      effect_d.cas_cas[0][0][0][p] = phase_sat(from_next(lim_d.ccd_s, ph));
+      effect_d.cas_cas[0][1][1][p] = phase_sat(from_next(lim_d.ccd_s, ph));
+      effect_d.cas_cas[0][0][1][p] = phase_sat(from_next(lim_d.rtw_s, ph));
+      effect_d.cas_cas[0][1][0][p] = phase_sat(from_next(lim_d.wtr_s, ph));
+      effect_d.cas_cas[1][0][0][p] = phase_sat(from_next(lim_d.ccd_l, ph));
+      effect_d.cas_cas[1][1][1][p] = phase_sat(from_next(lim_d.ccd_l, ph));
+      effect_d.cas_cas[1][0][1][p] = phase_sat(from_next(lim_d.rtw_l, ph));
+      effect_d.cas_cas[1][1][0][p] = phase_sat(from_next(lim_d.wtr_l, ph));
+      effect_d.cas_pre[0][p]       = phase_sat(from_next(lim_d.rtp, ph));
+      effect_d.cas_pre[1][p]       = phase_sat(from_next(lim_d.wr_pre, ph));
+      effect_d.act_act[0][p]       = phase_sat(from_next(lim_d.rrd_s, ph));
+      effect_d.act_act[1][p]       = phase_sat(from_next(lim_d.rrd_l, ph));
+    end
+
+    // Data bus after a burst: end plus gap, less the next command's latency
+    for (int w = 0; w < 2; w++) begin
+      for (int p = 0; p < NumPhases; p++) begin
+        for (int o = 0; o < 2; o++) begin
+          for (int c = 0; c < 2; c++) begin
+            th_t start, need;
+            start = th_t'(p) + (w[0] ? cwl : cl) + (o[0] ? th_t'(timing_i.rtr) : '0);
+            need = c[0] ? cwl : cl;
+            bus_tab_d[w][p][o][c] = phase_sat((start > need) ? start - need : '0);
+          end
+        end
+      end
+    end
+  end
+
+  // Derived values follow the active set one cycle late, which is safe
+  // because the set is copied only while every queue is drained.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lim_q     <= '0;
+      effect_q  <= '0;
+      bus_tab_q <= '0;
+    end else begin
+      lim_q     <= lim_d;
+      effect_q  <= effect_d;
+      bus_tab_q <= bus_tab_d;
+    end
+  end
+
+  assign effect_o = effect_q;
+
+  // ===========================================================================
+  // Constraint state
+  // ===========================================================================
+  // Each counter holds the nCK still to wait, from the start of the current
+  // cycle, for one constraint of one cause. An issue reloads it with the
+  // limit from the command's phase, so the update is a select and no counter
+  // ever compares against another.
+  typedef enum logic [1:0] {
+    PowerUp   = 2'd0,
+    PowerDown = 2'd1,
+    PowerSelf = 2'd2
+  } power_e;
+
+  // Banks. tRCD and tRAS run out a fixed time before tRC of the same ACT, so
+  // they are read from the tRC counter.
+  cnt_t rc_q[Ranks][NumBanks];
+  cnt_t rp_q[Ranks][NumBanks];
+  cnt_t rtp_q[Ranks][NumBanks];
+  cnt_t wr_q[Ranks][NumBanks];
+  logic [NumBanks-1:0] open_q[Ranks];
+
+  // Bank groups
+  cnt_t rrd_l_q[Ranks][NumBankGroups];
+  cnt_t rd_rd_l_q[Ranks][NumBankGroups];
+  cnt_t rd_wr_l_q[Ranks][NumBankGroups];
+  cnt_t wr_rd_l_q[Ranks][NumBankGroups];
+  cnt_t wr_wr_l_q[Ranks][NumBankGroups];
+
+  // Ranks
+  cnt_t rrd_s_q[Ranks];
+  cnt_t faw_q[Ranks][4];  // last four ACTs, newest first
+  cnt_t rd_rd_s_q[Ranks];
+  cnt_t rd_wr_s_q[Ranks];
+  cnt_t wr_rd_s_q[Ranks];
+  cnt_t wr_wr_s_q[Ranks];
+  cnt_t ras_any_q[Ranks];
+  cnt_t rtp_any_q[Ranks];
+  cnt_t wr_any_q[Ranks];
+  cnt_t rp_any_q[Ranks];
+  cnt_t rdpden_q[Ranks];
+  cnt_t wrpden_q[Ranks];
+  cnt_t xp_q[Ranks];
+  cnt_t cke_hi_q[Ranks];
+  cnt_t cke_lo_q[Ranks];
+  cnt_t ckesr_q[Ranks];
+  cnt_t mod_q[Ranks];
+  cnt_t mrd_q[Ranks];
+  cnt_t zqcs_q[Ranks];
+  long_t rfc_q[Ranks];
+  long_t xs_q[Ranks];
+  long_t xsdll_q[Ranks];
+  power_e power_q[Ranks];
+
+  // Own history of each hard requestor
+  cnt_t own_rrd_s_q[Requestors];
+  cnt_t own_rrd_l_q[Requestors];
+  bg_t own_act_bg_q[Requestors];
+  cnt_t own_rd_same_q[Requestors];
+  cnt_t own_rd_other_q[Requestors];
+  cnt_t own_wr_q[Requestors];
+  bg_t own_cas_bg_q[Requestors];
+
+  // Data bus. The other-rank limits double as the tRTR point that L2
+  // compares against. They clamp at zero, so follow_q marks that the point
+  // is still ahead of the current cycle.
+  phase_num_t [1:0][1:0] bus_q;
+  logic [1:0] follow_q;
+  rank_idx_t last_rank_q;
+
+  assign bus_o       = bus_q;
+  assign follow_ok_o = follow_q;
+  assign last_rank_o = last_rank_q;
+
+  function automatic cnt_t count(input cnt_t value);
+    return (value > cnt_t'(NumPhases)) ? value - cnt_t'(NumPhases) : '0;
+  endfunction
+
+  function automatic long_t count_long(input long_t value);
+    return (value > long_t'(NumPhases)) ? value - long_t'(NumPhases) : '0;
+  endfunction
+
+  // The four values of a reload come from registers ahead of the decision,
+  // which only picks one by its phase.
+  function automatic cnt_t load(input th_t limit, input phase_t phase);
+    cnt_t by_phase[NumPhases];
+    for (int q = 0; q < NumPhases; q++) by_phase[q] = cnt_t'(from_next(limit, phase_t'(q)));
+    return by_phase[phase];
+  endfunction
+
+  function automatic long_t load_long(input th_t limit, input phase_t phase);
+    long_t by_phase[NumPhases];
+    for (int q = 0; q < NumPhases; q++) by_phase[q] = long_t'(from_next(limit, phase_t'(q)));
+    return by_phase[phase];
+  endfunction
+
+  function automatic phase_num_t bus_count(input phase_num_t value);
+    return (value > phase_num_t'(NumPhases)) ? value - phase_num_t'(NumPhases) : '0;
+  endfunction
+
+  // Issue decode
+  logic cas_hit, cas_rd, cas_wr, cas_own;
+  logic pa_hit, pa_own, act, pre, prea;
+  rank_idx_t cas_rank, pa_rank;
+  req_idx_t cas_req, pa_req;
+  bank_t cas_bank, pa_bank;
+  phase_t cas_phase, pa_phase;
+
+  assign cas_hit   = cas_issue_i.valid;
+  assign cas_rd    = cas_hit && (cas_issue_i.cmd == CmdRd);
+  assign cas_wr    = cas_hit && (cas_issue_i.cmd == CmdWr);
+  assign cas_rank  = rank_idx_t'(cas_issue_i.rank);
+  assign cas_bank  = {cas_issue_i.bg, cas_issue_i.ba};
+  assign cas_req   = req_idx_t'(cas_issue_i.id);
+  assign cas_own   = cas_hit && (cas_issue_i.src == SrcHard);
+  assign cas_phase = cas_issue_i.phase;
+
+  assign pa_hit    = pa_issue_i.valid;
+  assign pa_rank   = rank_idx_t'(pa_issue_i.rank);
+  assign pa_bank   = {pa_issue_i.bg, pa_issue_i.ba};
+  assign pa_req    = req_idx_t'(pa_issue_i.id);
+  assign pa_own    = pa_hit && (pa_issue_i.src == SrcHard);
+  assign pa_phase  = pa_issue_i.phase;
+  assign act       = pa_hit && (pa_issue_i.cmd == CmdAct);
+  assign pre       = pa_hit && (pa_issue_i.cmd == CmdPre);
+  assign prea      = pa_hit && (pa_issue_i.cmd == CmdPrea);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Ranks; r++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          rc_q[r][b]  <= '0;
+          rp_q[r][b]  <= '0;
+          rtp_q[r][b] <= '0;
+          wr_q[r][b]  <= '0;
+        end
+        for (int g = 0; g < NumBankGroups; g++) begin
+          rrd_l_q[r][g]   <= '0;
+          rd_rd_l_q[r][g] <= '0;
+          rd_wr_l_q[r][g] <= '0;
+          wr_rd_l_q[r][g] <= '0;
+          wr_wr_l_q[r][g] <= '0;
+        end
+        for (int k = 0; k < 4; k++) faw_q[r][k] <= '0;
+        open_q[r]    <= '0;
+        rrd_s_q[r]   <= '0;
+        rd_rd_s_q[r] <= '0;
+        rd_wr_s_q[r] <= '0;
+        wr_rd_s_q[r] <= '0;
+        wr_wr_s_q[r] <= '0;
+        ras_any_q[r] <= '0;
+        rtp_any_q[r] <= '0;
+        wr_any_q[r]  <= '0;
+        rp_any_q[r]  <= '0;
+        rdpden_q[r]  <= '0;
+        wrpden_q[r]  <= '0;
+        xp_q[r]      <= '0;
+        cke_hi_q[r]  <= '0;
+        cke_lo_q[r]  <= '0;
+        ckesr_q[r]   <= '0;
+        mod_q[r]     <= '0;
+        mrd_q[r]     <= '0;
+        zqcs_q[r]    <= '0;
+        rfc_q[r]     <= '0;
+        xs_q[r]      <= '0;
+        xsdll_q[r]   <= '0;
+        // CKE is low out of reset
+        power_q[r]   <= PowerDown;
+      end
+      for (int p = 0; p < Requestors; p++) begin
+        own_rrd_s_q[p]    <= '0;
+        own_rrd_l_q[p]    <= '0;
+        own_act_bg_q[p]   <= '0;
+        own_rd_same_q[p]  <= '0;
+        own_rd_other_q[p] <= '0;
+        own_wr_q[p]       <= '0;
+        own_cas_bg_q[p]   <= '0;
+      end
+      bus_q       <= '0;
+      follow_q    <= '0;
+      last_rank_q <= '0;
+    end else begin
+      for (int r = 0; r < Ranks; r++) begin
+        logic cas_here, pa_here;
+        logic rd_here, wr_here, act_here, pre_any;
+        cas_here = cas_hit && (cas_rank == rank_idx_t'(r));
+        pa_here  = pa_hit && (pa_rank == rank_idx_t'(r));
+        rd_here  = cas_here && cas_rd;
+        wr_here  = cas_here && cas_wr;
+        act_here = pa_here && act;
+        pre_any  = pa_here && (pre || prea);
+
+        // Banks
+        for (int b = 0; b < NumBanks; b++) begin
+          logic act_bank, pre_bank, rd_bank, wr_bank;
+          act_bank = act_here && (pa_bank == bank_t'(b));
+          pre_bank = pa_here && ((pre && (pa_bank == bank_t'(b))) || prea);
+          rd_bank  = rd_here && (cas_bank == bank_t'(b));
+          wr_bank  = wr_here && (cas_bank == bank_t'(b));
+
+          rc_q[r][b]  <= act_bank ? load(lim_q.rc, pa_phase) : count(rc_q[r][b]);
+          rp_q[r][b]  <= pre_bank ? load(lim_q.rp, pa_phase) : count(rp_q[r][b]);
+          rtp_q[r][b] <= rd_bank ? load(lim_q.rtp, cas_phase) : count(rtp_q[r][b]);
+          wr_q[r][b]  <= wr_bank ? load(lim_q.wr_pre, cas_phase) : count(wr_q[r][b]);
+          if (act_bank) open_q[r][b] <= 1'b1;
+          else if (pre_bank) open_q[r][b] <= 1'b0;
+        end
+
+        // Bank groups
+        for (int g = 0; g < NumBankGroups; g++) begin
+          logic act_group, rd_group, wr_group;
+          act_group = act_here && (pa_issue_i.bg == bg_t'(g));
+          rd_group  = rd_here && (cas_issue_i.bg == bg_t'(g));
+          wr_group  = wr_here && (cas_issue_i.bg == bg_t'(g));
+
+          rrd_l_q[r][g]   <= act_group ? load(lim_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
+          rd_rd_l_q[r][g] <= rd_group ? load(lim_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
+          rd_wr_l_q[r][g] <= rd_group ? load(lim_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
+          wr_rd_l_q[r][g] <= wr_group ? load(lim_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
+          wr_wr_l_q[r][g] <= wr_group ? load(lim_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
+        end
+
+        // Activates
+        rrd_s_q[r]  <= act_here ? load(lim_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
+        faw_q[r][0] <= act_here ? load(lim_q.faw, pa_phase) : count(faw_q[r][0]);
+        for (int k = 1; k < 4; k++) begin
+          faw_q[r][k] <= act_here ? count(faw_q[r][k-1]) : count(faw_q[r][k]);
+        end
+        ras_any_q[r] <= act_here ? load(lim_q.ras, pa_phase) : count(ras_any_q[r]);
+
+        // Column commands
+        rd_rd_s_q[r] <= rd_here ? load(lim_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
+        rd_wr_s_q[r] <= rd_here ? load(lim_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
+        wr_rd_s_q[r] <= wr_here ? load(lim_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
+        wr_wr_s_q[r] <= wr_here ? load(lim_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
+        rtp_any_q[r] <= rd_here ? load(lim_q.rtp, cas_phase) : count(rtp_any_q[r]);
+        wr_any_q[r] <= wr_here ? load(lim_q.wr_pre, cas_phase) : count(wr_any_q[r]);
+        rdpden_q[r] <= rd_here ? load(lim_q.rdpden, cas_phase) : count(rdpden_q[r]);
+        wrpden_q[r] <= wr_here ? load(lim_q.wrpden, cas_phase) : count(wrpden_q[r]);
+
+        // Precharge, refresh, power and mode registers
+        rp_any_q[r] <= pre_any ? load(lim_q.rp, pa_phase) : count(rp_any_q[r]);
+        rfc_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdRef, CmdSre})) ? load_long(
+            lim_q.rfc, pa_phase
+        ) : count_long(
+            rfc_q[r]
+        );
+        xp_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
+            lim_q.xp, pa_phase
+        ) : count(
+            xp_q[r]
+        );
+        cke_hi_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
+            lim_q.cke, pa_phase
+        ) : count(
+            cke_hi_q[r]
+        );
+        cke_lo_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPde)) ? load(
+            lim_q.cke, pa_phase
+        ) : count(
+            cke_lo_q[r]
+        );
+        ckesr_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSre)) ? load(
+            lim_q.ckesr, pa_phase
+        ) : count(
+            ckesr_q[r]
+        );
+        xs_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
+            lim_q.xs, pa_phase
+        ) : count_long(
+            xs_q[r]
+        );
+        xsdll_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
+            lim_q.xsdll, pa_phase
+        ) : count_long(
+            xsdll_q[r]
+        );
+        mod_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
+            lim_q.mod, pa_phase
+        ) : count(
+            mod_q[r]
+        );
+        mrd_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
+            lim_q.mrd, pa_phase
+        ) : count(
+            mrd_q[r]
+        );
+        zqcs_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdZqcs, CmdZqcl})) ? load(
+            lim_q.zqcs, pa_phase
+        ) : count(
+            zqcs_q[r]
+        );
+
+        // CKE state
+        if (pa_here) begin
+          unique case (pa_issue_i.cmd)
+            CmdPde:         power_q[r] <= PowerDown;
+            CmdSre:         power_q[r] <= PowerSelf;
+            CmdPdx, CmdSrx: power_q[r] <= PowerUp;
+            default:        ;
+          endcase
+        end
+      end
+
+      // Requestors
+      for (int p = 0; p < Requestors; p++) begin
+        if (pa_own && act && (pa_req == req_idx_t'(p))) begin
+          own_rrd_s_q[p]  <= load(lim_q.rrd_s, pa_phase);
+          own_rrd_l_q[p]  <= load(lim_q.rrd_l, pa_phase);
+          own_act_bg_q[p] <= pa_issue_i.bg;
+        end else begin
+          own_rrd_s_q[p] <= count(own_rrd_s_q[p]);
+          own_rrd_l_q[p] <= count(own_rrd_l_q[p]);
+        end
+        if (cas_own && (cas_req == req_idx_t'(p))) begin
+          own_rd_same_q[p]  <= load(cas_wr ? lim_q.wtr_l : lim_q.own_rd_rd, cas_phase);
+          own_rd_other_q[p] <= load(cas_wr ? lim_q.wtr_s : lim_q.own_rd_rd, cas_phase);
+          own_wr_q[p]       <= load(cas_wr ? lim_q.own_wr_wr : lim_q.own_rd_wr, cas_phase);
+          own_cas_bg_q[p]   <= cas_issue_i.bg;
+        end else begin
+          own_rd_same_q[p]  <= count(own_rd_same_q[p]);
+          own_rd_other_q[p] <= count(own_rd_other_q[p]);
+          own_wr_q[p]       <= count(own_wr_q[p]);
+        end
+      end
+
+      // Data bus
+      for (int o = 0; o < 2; o++) begin
+        for (int c = 0; c < 2; c++) begin
+          bus_q[o][c] <= cas_hit ? bus_tab_q[cas_wr][cas_phase][o][c] : bus_count(bus_q[o][c]);
+        end
+      end
+      for (int c = 0; c < 2; c++) begin
+        follow_q[c] <= cas_hit || (follow_q[c] && (bus_q[1][c] >= phase_num_t'(NumPhases)));
+      end
+      if (cas_hit) last_rank_q <= cas_rank;
+    end
+  end
+
+  // ===========================================================================
+  // Earliest phases of the next cycle per bank, group and rank
+  // ===========================================================================
+  function automatic phase_num_t wait_of(input cnt_t value);
+    return phase_sat(th_t'(count(value)));
+  endfunction
+
+  function automatic phase_num_t wait_long(input long_t value);
+    return phase_sat(th_t'(count_long(value)));
+  endfunction
+
+  function automatic phase_num_t later(input phase_num_t a, input phase_num_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic phase_num_t wait_less(input cnt_t value, input th_t offset);
+    th_t left;
+    left = th_t'(count(value));
+    return phase_sat((left > offset) ? left - offset : '0);
+  endfunction
+
+  phase_num_t bank_cas    [Ranks]                     [     NumBanks];
+  phase_num_t bank_pre    [Ranks]                     [     NumBanks];
+  phase_num_t bank_act    [Ranks]                     [     NumBanks];
+  phase_num_t group_act   [Ranks]                     [NumBankGroups];
+  phase_num_t group_rd    [Ranks]                     [NumBankGroups];
+  phase_num_t group_wr    [Ranks]                     [NumBankGroups];
+  phase_num_t rank_rd     [Ranks];
+  phase_num_t rank_wr     [Ranks];
+  phase_num_t rank_act    [Ranks];
+  phase_num_t rank_pre    [Ranks];
+  phase_num_t rank_faw    [Ranks];
+  phase_num_t rank_faw_alt[Ranks];
+  phase_num_t rank_prea   [Ranks];
+  phase_num_t rank_idle   [Ranks];  // REF, ZQ and SRE
+  phase_num_t rank_mrs    [Ranks];
+  phase_num_t rank_pde    [Ranks];
+  phase_num_t rank_pdx    [Ranks];
+  phase_num_t rank_srx    [Ranks];
+  logic       rank_up     [Ranks];
+  logic       rank_closed [Ranks];
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      phase_num_t base, common;
+
+      for (int b = 0; b < NumBanks; b++) begin
+        bank_cas[r][b] = wait_less(rc_q[r][b], lim_q.rc_rcd);
+        bank_pre[r][b] = later(wait_less(rc_q[r][b], lim_q.rc_ras),
+                               later(wait_of(rtp_q[r][b]), wait_of(wr_q[r][b])));
+        bank_act[r][b] = later(wait_of(rc_q[r][b]), wait_of(rp_q[r][b]));
+      end
+
+      for (int g = 0; g < NumBankGroups; g++) begin
+        group_act[r][g] = wait_of(rrd_l_q[r][g]);
+        group_rd[r][g]  = later(wait_of(rd_rd_l_q[r][g]), wait_of(wr_rd_l_q[r][g]));
+        group_wr[r][g]  = later(wait_of(rd_wr_l_q[r][g]), wait_of(wr_wr_l_q[r][g]));
+      end
+
+      // Refresh, power-down exit, ZQ and self-refresh exit
+      base = later(later(wait_long(rfc_q[r]), wait_of(xp_q[r])), wait_of(zqcs_q[r]));
+      common = later(later(base, wait_long(xs_q[r])), wait_of(mod_q[r]));
+
+      rank_rd[r] = later(
+        later(
+          base, wait_long(xsdll_q[r])
+        ),
+        later(
+          wait_of(mod_q[r]), later(wait_of(rd_rd_s_q[r]), wait_of(wr_rd_s_q[r])))
+      );
+      rank_wr[r] = later(common, later(wait_of(rd_wr_s_q[r]), wait_of(wr_wr_s_q[r])));
+      rank_act[r] = later(common, wait_of(rrd_s_q[r]));
+      rank_pre[r] = common;
+      rank_faw[r] = wait_of(faw_q[r][3]);
+      rank_faw_alt[r] = wait_of(faw_q[r][2]);
+      rank_prea[r] = later(
+          common, later(wait_of(ras_any_q[r]), later(wait_of(rtp_any_q[r]), wait_of(wr_any_q[r]))));
+      rank_idle[r] = later(common, wait_of(rp_any_q[r]));
+      rank_mrs[r] =
+          later(later(base, wait_long(xs_q[r])), later(wait_of(rp_any_q[r]), wait_of(mrd_q[r])));
+      rank_pde[r] = later(
+          common, later(later(wait_of(rdpden_q[r]), wait_of(wrpden_q[r])), wait_of(cke_hi_q[r])));
+      rank_pdx[r] = wait_of(cke_lo_q[r]);
+      rank_srx[r] = wait_of(ckesr_q[r]);
+      rank_up[r] = (power_q[r] == PowerUp);
+      rank_closed[r] = (open_q[r] == '0);
+    end
+  end
+
+  // ===========================================================================
+  // Candidate evaluation for the next cycle
+  // ===========================================================================
+  typedef struct packed {
+    logic       ok;       // bank and power state allow the command
+    logic       up;       // CKE high, or the command raises it
+    phase_num_t own;      // own constraints
+    phase_num_t all;      // every constraint but the data bus and FAW
+    phase_num_t faw;
+    phase_num_t faw_alt;
+  } probe_t;
+
+  function automatic eval_t finish(input probe_t pr);
+    eval_t ev;
+    logic  legal;
+    legal       = pr.ok && pr.up;
+    ev.active   = pr.ok && (pr.own < phase_num_t'(NumPhases));
+    ev.early    = legal ? pr.all : phase_num_t'(PhaseMax);
+    ev.mask     = legal ? phase_from(later(pr.all, pr.faw)) : '0;
+    ev.mask_act = legal ? phase_from(later(pr.all, pr.faw_alt)) : '0;
+    return ev;
+  endfunction
+
+  // A PRE, ACT or CAS of rank r to a bank
+  function automatic probe_t bank_probe(input cmd_e cmd, input logic valid, input rank_idx_t r,
+                                        input bg_t bg, input ba_t ba);
+    probe_t pr;
+    bank_t  b;
+    b     = {bg, ba};
+    pr    = '0;
+    pr.up = rank_up[r];
+    unique case (cmd)
+      CmdAct: begin
+        pr.ok      = valid && !open_q[r][b];
+        pr.own     = bank_act[r][b];
+        pr.all     = later(bank_act[r][b], later(group_act[r][bg], rank_act[r]));
+        pr.faw     = rank_faw[r];
+        pr.faw_alt = rank_faw_alt[r];
+      end
+      CmdPre: begin
+        pr.ok  = valid;
+        pr.own = bank_pre[r][b];
+        pr.all = later(bank_pre[r][b], rank_pre[r]);
+      end
+      CmdRd: begin
+        pr.ok  = valid && open_q[r][b];
+        pr.own = bank_cas[r][b];
+        pr.all = later(bank_cas[r][b], later(group_rd[r][bg], rank_rd[r]));
+      end
+      CmdWr: begin
+        pr.ok  = valid && open_q[r][b];
+        pr.own = bank_cas[r][b];
+        pr.all = later(bank_cas[r][b], later(group_wr[r][bg], rank_wr[r]));
+      end
+      default: pr.ok = 1'b0;
+    endcase
+    return pr;
+  endfunction
+
+  // Hard heads: bank, group and rank limits plus the requestor's own history
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) begin
+      probe_t     pr;
+      phase_num_t own_wait;
+      bg_t        bg;
+
+      bg = hard_i[p].bg;
+      pr =
+          bank_probe(hard_i[p].cmd, hard_i[p].valid, rank_idx_t'(hard_i[p].rank), bg, hard_i[p].ba);
+
+      unique case (hard_i[p].cmd)
+        CmdAct:
+        own_wait = (own_act_bg_q[p] == bg) ? wait_of(own_rrd_l_q[p]) : wait_of(own_rrd_s_q[p]);
+        CmdRd:
+        own_wait = (own_cas_bg_q[p] == bg) ? wait_of(own_rd_same_q[p]) : wait_of(own_rd_other_q[p]);
+        CmdWr: own_wait = wait_of(own_wr_q[p]);
+        default: own_wait = '0;
+      endcase
+
+      pr.own = later(pr.own, own_wait);
+      pr.all = later(pr.all, own_wait);
+      hard_eval_o[p] = finish(pr);
+    end
+  end
+
+  // Soft candidates of each soft rank
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        soft_cas_eval_o[r][k] = finish(
+          bank_probe(
+            soft_cas_i[r][k].cmd,
+            soft_cas_i[r][k].valid,
+            rank_idx_t'(r),
+            soft_cas_i[r][k].bg,
+            soft_cas_i[r][k].ba)
+        );
+        soft_pa_eval_o[r][k] = finish(
+          bank_probe(
+            soft_pa_i[r][k].cmd,
+            soft_pa_i[r][k].valid,
+            rank_idx_t'(r),
+            soft_pa_i[r][k].bg,
+            soft_pa_i[r][k].ba)
+        );
+      end
+    end
+  end
+
+  // Maintenance commands
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      probe_t pr;
+      pr    = '0;
+      pr.up = rank_up[r];
+      unique case (maint_i[r].cmd)
+        CmdPrea: begin
+          pr.ok  = 1'b1;
+          pr.all = rank_prea[r];
+        end
+        CmdRef, CmdZqcs, CmdZqcl, CmdSre: begin
+          pr.ok  = rank_closed[r];
+          pr.all = rank_idle[r];
+        end
+        CmdMrs: begin
+          pr.ok  = rank_closed[r];
+          pr.all = rank_mrs[r];
+        end
+        CmdPde: begin
+          pr.ok  = 1'b1;
+          pr.all = rank_pde[r];
+        end
+        CmdPdx: begin
+          pr.ok  = (power_q[r] == PowerDown);
+          pr.up  = 1'b1;
+          pr.all = rank_pdx[r];
+        end
+        CmdSrx: begin
+          pr.ok  = (power_q[r] == PowerSelf);
+          pr.up  = 1'b1;
+          pr.all = rank_srx[r];
+        end
+        default: pr.ok = 1'b0;
+      endcase
+      pr.ok = pr.ok && maint_i[r].valid;
+      maint_eval_o[r] = finish(pr);
+    end
+  end
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // A limit past the counter range would be cut short. A counter loads at
+  // most the limit less one, so a limit of CntMax + 1 still fits.
+  `VD_ASSERT(a_long_fit,
+             (lim_q.rfc <= LongFit) && (lim_q.xs <= LongFit) && (lim_q.xsdll <= LongFit), clk_i,
+             rst_ni)
+  `VD_ASSERT(
+      a_bank_fit,
+      (lim_q.rc <= CntFit) && (lim_q.ras <= CntFit) && (lim_q.wr_pre <= CntFit) && (lim_q.rp <= CntFit) && (lim_q.rtp <= CntFit),
+      clk_i, rst_ni)
+  // tRCD and tRAS are read from the tRC counter
+  `VD_ASSERT(a_rc_covers, (timing_i.rc >= timing_i.ras) && (timing_i.ras >= timing_i.rcd), clk_i,
+             rst_ni)
+  `VD_ASSERT(
+      a_rank_fit,
+      (lim_q.faw <= CntFit) && (lim_q.wtr_l <= CntFit) && (lim_q.rtw_l <= CntFit) && (lim_q.zqcs <= CntFit) && (lim_q.mod <= CntFit) && (lim_q.wrpden <= CntFit) && (lim_q.rdpden <= CntFit) && (lim_q.xp <= CntFit) && (lim_q.own_rd_wr <= CntFit),
+      clk_i, rst_ni)
+
+  `VD_ASSERT(a_act_to_closed_bank, !act || !open_q[pa_rank][pa_bank], clk_i, rst_ni)
+  `VD_ASSERT(a_cas_to_open_bank, !cas_hit || open_q[cas_rank][cas_bank], clk_i, rst_ni)
+  `VD_ASSERT(a_cas_cke_high, !cas_hit || (power_q[cas_rank] == PowerUp), clk_i, rst_ni)
+  `VD_ASSERT(a_cas_after_rcd,
+             !cas_hit || (th_t'(rc_q[cas_rank][cas_bank]) <= th_t'(cas_phase) + lim_q.rc_rcd),
+             clk_i, rst_ni)
+  `VD_ASSERT(
+      a_act_after_rp,
+      !act || ((rp_q[pa_rank][pa_bank] <= cnt_t'(pa_phase)) && (rc_q[pa_rank][pa_bank] <= cnt_t'(pa_phase))),
+      clk_i, rst_ni)
+
+endmodule
