@@ -100,7 +100,7 @@ def main():
     other = [item for item in pool if not CONTROL.search(item[2])]
     drawn = shuf(control, count - count // 2, seed + "c") + shuf(other, count // 2, seed + "o")
 
-    next_id = len(rows) + 1
+    next_id = max((int(row["id"][1:]) for row in rows), default=0) + 1
     for path, number, text in drawn:
         new = mutate(text)
         if new is None or new == text:

@@ -4,6 +4,7 @@
 # =============================================================================
 #
 # Usage: run.sh [ID ...]   (default: every row of mutants.tsv)
+# The test column is TEST or TEST:SEED.
 # A row is killed only when its test fails inside the simulation. A copy that
 # does not build, or a run stopped by the wall-clock limit, counts as no kill.
 
@@ -20,7 +21,7 @@ run_row() {
   local copy=$work/$id
   rm -rf "$copy"
   mkdir -p "$copy"
-  (cd "$root" && git ls-files -z | xargs -0 cp --parents -t "$copy")
+  (cd "$root" && git ls-files -z --cached --others --exclude-standard | xargs -0 cp --parents -t "$copy")
   local text
   text=$(sed -n "${line}p" "$copy/$file" | sed 's/^[[:space:]]*//')
   if [[ $text != "$old" ]]; then
@@ -39,14 +40,21 @@ PY
     echo -e "$id\tbuild-error\tno kill" >>"$work/results.tsv"
     return
   fi
-  (cd "$copy" && timeout 900 make --no-print-directory test TEST="$test" SEED=1 OUT="$copy/build" >test.log 2>&1)
+  local name=${test%%:*} seed=1
+  [[ $test == *:* ]] && seed=${test##*:}
+  (cd "$copy" && timeout 900 make --no-print-directory test TEST="$name" SEED="$seed" OUT="$copy/build" >test.log 2>&1)
   local status=$?
+  # Killed: the bench itself reported the failure, or the simulation stopped
+  # on a check at a nonzero time. Anything else is no result.
   if ((status == 124)); then
     echo -e "$id\ttimeout\tno kill" >>"$work/results.tsv"
   elif tail -n 5 "$copy/test.log" | grep -q '^TEST PASSED'; then
     echo -e "$id\tsurvived\t$test" >>"$work/results.tsv"
-  else
+  elif grep -q '^TEST FAILED' "$copy/test.log" || grep -qE 'Time: [1-9]' "$copy/test.log"; then
     echo -e "$id\tkilled\t$test" >>"$work/results.tsv"
+  else
+    echo -e "$id\tno-result\tsee $copy/test.log" >>"$work/results.tsv"
+    return
   fi
   rm -rf "$copy/build"
 }
@@ -63,3 +71,26 @@ sort "$work/results.tsv"
 killed=$(grep -c $'\tkilled\t' "$work/results.tsv")
 total=$(wc -l <"$work/results.tsv")
 echo "$killed killed of $total"
+
+# Survivors must be waived with a reason; rows without a result fail the run
+waived=0
+status=0
+while IFS=$'\t' read -r id result note; do
+  case $result in
+    killed) ;;
+    survived)
+      if grep -q "^$id"$'\t' "$root/dv/mutants/waivers.tsv" 2>/dev/null; then
+        waived=$((waived + 1))
+      else
+        echo "survivor without a waiver: $id" >&2
+        status=1
+      fi
+      ;;
+    *)
+      echo "no result for $id: $result $note" >&2
+      status=1
+      ;;
+  esac
+done <"$work/results.tsv"
+((waived <= 2)) || { echo "more than two waived survivors" >&2; status=1; }
+exit $status
