@@ -561,44 +561,48 @@ module vd_arb
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifndef VD_NO_ASSERT
+  logic pa_on_cas_bank, cas_rank_ok, cas_head_held, pa_head_held, cas_again, pa_again;
+
+  always_comb begin
+    req_idx_t cas_id, pa_id;
+    cas_id = req_idx_t'(cas_issue.id);
+    pa_id = req_idx_t'(pa_issue.id);
+    pa_on_cas_bank = cas_issue.valid && pa_issue.valid && is_pa(pa_issue.cmd) &&
+        (cas_issue.rank == pa_issue.rank) && (cas_issue.bg == pa_issue.bg) &&
+        (cas_issue.ba == pa_issue.ba);
+    cas_rank_ok = (cas_issue.src != SrcHard) || (cfg_i.port[cas_id].rank == cas_issue.rank);
+    // A hard head holds until it issues, so the slot still matches it
+    cas_head_held  = (cas_issue.src != SrcHard) ||
+                     (hard_i[cas_id].valid && (hard_i[cas_id].cmd == cas_issue.cmd) &&
+                      (hard_i[cas_id].bg == cas_issue.bg) && (hard_i[cas_id].ba == cas_issue.ba));
+    pa_head_held   = (pa_issue.src != SrcHard) ||
+                     (hard_i[pa_id].valid && (hard_i[pa_id].cmd == pa_issue.cmd) &&
+                      (hard_i[pa_id].bg == pa_issue.bg) && (hard_i[pa_id].ba == pa_issue.ba));
+    // Two decisions in a row never issue the same hard command twice
+    cas_again      = prev_cas_q.valid && (cas_issue.src == SrcHard) &&
+                     (prev_cas_q.src == SrcHard) && (cas_id == prev_cas_q.id);
+    pa_again       = prev_pa_q.valid && (pa_issue.src == SrcHard) && (prev_pa_q.src == SrcHard) &&
+                     (pa_id == prev_pa_q.id);
+  end
+
   `VD_ASSERT(a_one_command_per_phase,
              !(cas_issue.valid && pa_issue.valid) || (cas_issue.phase != pa_issue.phase), clk_i,
              rst_ni)
-  `VD_ASSERT(
-      a_no_pa_to_cas_bank, !(cas_issue.valid && pa_issue.valid && is_pa(pa_issue.cmd
-      ) && cas_issue.rank == pa_issue.rank && cas_issue.bg == pa_issue.bg && cas_issue.ba == pa_issue.ba),
-      clk_i, rst_ni)
+  `VD_ASSERT(a_no_pa_to_cas_bank, !pa_on_cas_bank, clk_i, rst_ni)
   `VD_ASSERT(a_cas_is_cas, !cas_issue.valid || is_cas(cas_issue.cmd), clk_i, rst_ni)
   `VD_ASSERT(a_hold_cas, !(cas_issue.valid && hold_i[cas_issue.rank]), clk_i, rst_ni)
   `VD_ASSERT(a_hold_pa, !(pa_issue.valid && pa_issue.src != SrcMaint && hold_i[pa_issue.rank]),
              clk_i, rst_ni)
   `VD_ASSERT(a_rd_block, !(cas_issue.valid && cas_issue.cmd == CmdRd && rd_block_i), clk_i, rst_ni)
   `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_o, clk_i, rst_ni)
-  `VD_ASSERT(
-      a_hard_cas_queued,
-      !(cas_issue.valid && cas_issue.src == SrcHard) || cfg_i.port[req_idx_t'(cas_issue.id)].rank == cas_issue.rank,
-      clk_i, rst_ni)
+  `VD_ASSERT(a_hard_cas_rank, !cas_issue.valid || cas_rank_ok, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_cas_known, cas_issue_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_pa_known, pa_issue_o.valid, clk_i, rst_ni)
-
-  // A hard head holds until it issues, so the slot still matches it
-  `VD_ASSERT(
-      a_cas_head_held,
-      !(cas_issue.valid && cas_issue.src == SrcHard) || (hard_i[req_idx_t'(cas_issue.id)].valid && hard_i[req_idx_t'(cas_issue.id)].cmd == cas_issue.cmd && hard_i[req_idx_t'(cas_issue.id)].bg == cas_issue.bg && hard_i[req_idx_t'(cas_issue.id)].ba == cas_issue.ba),
-      clk_i, rst_ni)
-  `VD_ASSERT(
-      a_pa_head_held,
-      !(pa_issue.valid && pa_issue.src == SrcHard) || (hard_i[req_idx_t'(pa_issue.id)].valid && hard_i[req_idx_t'(pa_issue.id)].cmd == pa_issue.cmd && hard_i[req_idx_t'(pa_issue.id)].bg == pa_issue.bg && hard_i[req_idx_t'(pa_issue.id)].ba == pa_issue.ba),
-      clk_i, rst_ni)
-
-  // Two decisions in a row never issue the same hard command twice
-  `VD_ASSERT(
-      a_no_double_cas,
-      !(cas_issue.valid && prev_cas_q.valid && cas_issue.src == SrcHard && prev_cas_q.src == SrcHard && req_idx_t'(cas_issue.id) == prev_cas_q.id),
-      clk_i, rst_ni)
-  `VD_ASSERT(
-      a_no_double_pa,
-      !(pa_issue.valid && prev_pa_q.valid && pa_issue.src == SrcHard && prev_pa_q.src == SrcHard && req_idx_t'(pa_issue.id) == prev_pa_q.id),
-      clk_i, rst_ni)
+  `VD_ASSERT(a_cas_head_held, !cas_issue.valid || cas_head_held, clk_i, rst_ni)
+  `VD_ASSERT(a_pa_head_held, !pa_issue.valid || pa_head_held, clk_i, rst_ni)
+  `VD_ASSERT(a_no_double_cas, !(cas_issue.valid && cas_again), clk_i, rst_ni)
+  `VD_ASSERT(a_no_double_pa, !(pa_issue.valid && pa_again), clk_i, rst_ni)
+`endif
 
 endmodule

@@ -54,116 +54,114 @@ module vd_timing
   typedef logic [RankWidth-1:0] rank_idx_t;
   typedef logic [ReqWidth-1:0] req_idx_t;
 
-  localparam cnt_t CntMax = '1;
-  localparam long_t LongMax = '1;
-  localparam th_t CntFit = th_t'(CntMax) + th_t'(1);
-  localparam th_t LongFit = th_t'(LongMax) + th_t'(1);
 
   // ===========================================================================
   // Constraints
   // ===========================================================================
   typedef struct packed {
-    th_t rc_rcd;     // tRC - tRCD
-    th_t rc_ras;     // tRC - tRAS
-    th_t ras;
-    th_t rc;
-    th_t rp;
-    th_t rtp;
-    th_t wr_pre;     // write to PRE: CWL + 4 + tWR
-    th_t ccd_s;
-    th_t ccd_l;
-    th_t rtw_s;      // read to write: tRTW, at least tCCD
-    th_t rtw_l;
-    th_t wtr_s;      // write to read: CWL + 4 + tWTR
-    th_t wtr_l;
-    th_t rrd_s;
-    th_t rrd_l;
-    th_t faw;
-    th_t rfc;
-    th_t xp;
-    th_t xs;
-    th_t xsdll;
-    th_t mod;
-    th_t mrd;
-    th_t zqcs;
-    th_t cke;
-    th_t ckesr;
-    th_t rdpden;
-    th_t wrpden;
-    th_t own_rd_rd;  // own data through before the next CAS
-    th_t own_rd_wr;
-    th_t own_wr_wr;
+    limit_t rc_rcd;     // tRC - tRCD
+    limit_t rc_ras;     // tRC - tRAS
+    limit_t ras;
+    limit_t rc;
+    limit_t rp;
+    limit_t rtp;
+    limit_t wr_pre;     // write to PRE: CWL + 4 + tWR
+    limit_t ccd_s;
+    limit_t ccd_l;
+    limit_t rtw_s;      // read to write: tRTW, at least tCCD
+    limit_t rtw_l;
+    limit_t wtr_s;      // write to read: CWL + 4 + tWTR
+    limit_t wtr_l;
+    limit_t rrd_s;
+    limit_t rrd_l;
+    limit_t faw;
+    limit_t rfc;
+    limit_t xp;
+    limit_t xs;
+    limit_t xsdll;
+    limit_t mod;
+    limit_t mrd;
+    limit_t zqcs;
+    limit_t cke;
+    limit_t ckesr;
+    limit_t rdpden;
+    limit_t wrpden;
+    limit_t own_rd_rd;  // own data through before the next CAS
+    limit_t own_rd_wr;
+    limit_t own_wr_wr;
   } limit_set_t;
 
-  limit_set_t lim_d, lim_q;
+  limit_set_t limit_d, limit_q;
   effect_tab_t effect_d, effect_q;
   bus_tab_t bus_tab_d, bus_tab_q;
 
-  function automatic th_t th_max(input th_t a, input th_t b);
+  function automatic limit_t limit_max(input limit_t a, input limit_t b);
     return (a > b) ? a : b;
   endfunction
 
   // Limit of a command on phase p, counted from the start of the next cycle
-  function automatic th_t from_next(input th_t limit, input phase_t phase);
-    th_t sum;
-    sum = limit + th_t'(phase);
-    return (sum > th_t'(NumPhases)) ? sum - th_t'(NumPhases) : '0;
+  function automatic limit_t from_next(input limit_t limit, input phase_t phase);
+    limit_t sum;
+    sum = limit + limit_t'(phase);
+    return (sum > limit_t'(NumPhases)) ? sum - limit_t'(NumPhases) : '0;
   endfunction
 
   always_comb begin
-    th_t cl, cwl, burst;
+    limit_t cl, cwl, burst;
 
-    cl              = th_t'(timing_i.cl);
-    cwl             = th_t'(timing_i.cwl);
-    burst           = th_t'(BurstBeats / 2);
+    cl = limit_t'(timing_i.cl);
+    cwl = limit_t'(timing_i.cwl);
+    burst = limit_t'(BurstBeats / 2);
 
-    lim_d.rc_rcd    = (timing_i.rc > timing_i.rcd) ? th_t'(timing_i.rc) - th_t'(timing_i.rcd) : '0;
-    lim_d.rc_ras    = (timing_i.rc > timing_i.ras) ? th_t'(timing_i.rc) - th_t'(timing_i.ras) : '0;
-    lim_d.ras       = th_t'(timing_i.ras);
-    lim_d.rc        = th_t'(timing_i.rc);
-    lim_d.rp        = th_t'(timing_i.rp);
-    lim_d.rtp       = th_t'(timing_i.rtp);
-    lim_d.wr_pre    = cwl + burst + th_t'(timing_i.wr);
-    lim_d.ccd_s     = th_t'(timing_i.ccd_s);
-    lim_d.ccd_l     = th_t'(timing_i.ccd_l);
-    lim_d.rtw_s     = th_max(th_t'(timing_i.rtw), th_t'(timing_i.ccd_s));
-    lim_d.rtw_l     = th_max(th_t'(timing_i.rtw), th_t'(timing_i.ccd_l));
-    lim_d.wtr_s     = cwl + burst + th_t'(timing_i.wtr_s);
-    lim_d.wtr_l     = cwl + burst + th_t'(timing_i.wtr_l);
-    lim_d.rrd_s     = th_t'(timing_i.rrd_s);
-    lim_d.rrd_l     = th_t'(timing_i.rrd_l);
-    lim_d.faw       = th_t'(timing_i.faw);
-    lim_d.rfc       = th_t'(timing_i.rfc);
-    lim_d.xp        = th_t'(timing_i.xp);
-    lim_d.xs        = th_t'(timing_i.xs);
-    lim_d.xsdll     = th_t'(timing_i.xsdll);
-    lim_d.mod       = th_t'(timing_i.mod);
-    lim_d.mrd       = th_t'(timing_i.mrd);
-    lim_d.zqcs      = th_t'(timing_i.zqcs);
-    lim_d.cke       = th_t'(timing_i.cke);
-    lim_d.ckesr     = th_t'(timing_i.ckesr);
-    lim_d.rdpden    = th_t'(timing_i.rdpden);
-    lim_d.wrpden    = th_t'(timing_i.wrpden);
-    lim_d.own_rd_rd = cl + burst;
-    lim_d.own_rd_wr = th_max(cl + burst, th_t'(timing_i.rtw));
-    lim_d.own_wr_wr = cwl + burst;
+    limit_d.rc_rcd = limit_t'(timing_i.rc) - limit_t'(timing_i.rcd);
+    limit_d.rc_ras = limit_t'(timing_i.rc) - limit_t'(timing_i.ras);
+    if (timing_i.rc < timing_i.rcd) limit_d.rc_rcd = '0;
+    if (timing_i.rc < timing_i.ras) limit_d.rc_ras = '0;
+    limit_d.ras = limit_t'(timing_i.ras);
+    limit_d.rc = limit_t'(timing_i.rc);
+    limit_d.rp = limit_t'(timing_i.rp);
+    limit_d.rtp = limit_t'(timing_i.rtp);
+    limit_d.wr_pre = cwl + burst + limit_t'(timing_i.wr);
+    limit_d.ccd_s = limit_t'(timing_i.ccd_s);
+    limit_d.ccd_l = limit_t'(timing_i.ccd_l);
+    limit_d.rtw_s = limit_max(limit_t'(timing_i.rtw), limit_t'(timing_i.ccd_s));
+    limit_d.rtw_l = limit_max(limit_t'(timing_i.rtw), limit_t'(timing_i.ccd_l));
+    limit_d.wtr_s = cwl + burst + limit_t'(timing_i.wtr_s);
+    limit_d.wtr_l = cwl + burst + limit_t'(timing_i.wtr_l);
+    limit_d.rrd_s = limit_t'(timing_i.rrd_s);
+    limit_d.rrd_l = limit_t'(timing_i.rrd_l);
+    limit_d.faw = limit_t'(timing_i.faw);
+    limit_d.rfc = limit_t'(timing_i.rfc);
+    limit_d.xp = limit_t'(timing_i.xp);
+    limit_d.xs = limit_t'(timing_i.xs);
+    limit_d.xsdll = limit_t'(timing_i.xsdll);
+    limit_d.mod = limit_t'(timing_i.mod);
+    limit_d.mrd = limit_t'(timing_i.mrd);
+    limit_d.zqcs = limit_t'(timing_i.zqcs);
+    limit_d.cke = limit_t'(timing_i.cke);
+    limit_d.ckesr = limit_t'(timing_i.ckesr);
+    limit_d.rdpden = limit_t'(timing_i.rdpden);
+    limit_d.wrpden = limit_t'(timing_i.wrpden);
+    limit_d.own_rd_rd = cl + burst;
+    limit_d.own_rd_wr = limit_max(cl + burst, limit_t'(timing_i.rtw));
+    limit_d.own_wr_wr = cwl + burst;
 
     // Previous decision seen from the next cycle
     for (int p = 0; p < NumPhases; p++) begin
       phase_t ph;
       ph                           = phase_t'(p);
-      effect_d.cas_cas[0][0][0][p] = phase_sat(from_next(lim_d.ccd_s, ph));
-      effect_d.cas_cas[0][1][1][p] = phase_sat(from_next(lim_d.ccd_s, ph));
-      effect_d.cas_cas[0][0][1][p] = phase_sat(from_next(lim_d.rtw_s, ph));
-      effect_d.cas_cas[0][1][0][p] = phase_sat(from_next(lim_d.wtr_s, ph));
-      effect_d.cas_cas[1][0][0][p] = phase_sat(from_next(lim_d.ccd_l, ph));
-      effect_d.cas_cas[1][1][1][p] = phase_sat(from_next(lim_d.ccd_l, ph));
-      effect_d.cas_cas[1][0][1][p] = phase_sat(from_next(lim_d.rtw_l, ph));
-      effect_d.cas_cas[1][1][0][p] = phase_sat(from_next(lim_d.wtr_l, ph));
-      effect_d.cas_pre[0][p]       = phase_sat(from_next(lim_d.rtp, ph));
-      effect_d.cas_pre[1][p]       = phase_sat(from_next(lim_d.wr_pre, ph));
-      effect_d.act_act[0][p]       = phase_sat(from_next(lim_d.rrd_s, ph));
-      effect_d.act_act[1][p]       = phase_sat(from_next(lim_d.rrd_l, ph));
+      effect_d.cas_cas[0][0][0][p] = phase_sat(from_next(limit_d.ccd_s, ph));
+      effect_d.cas_cas[0][1][1][p] = phase_sat(from_next(limit_d.ccd_s, ph));
+      effect_d.cas_cas[0][0][1][p] = phase_sat(from_next(limit_d.rtw_s, ph));
+      effect_d.cas_cas[0][1][0][p] = phase_sat(from_next(limit_d.wtr_s, ph));
+      effect_d.cas_cas[1][0][0][p] = phase_sat(from_next(limit_d.ccd_l, ph));
+      effect_d.cas_cas[1][1][1][p] = phase_sat(from_next(limit_d.ccd_l, ph));
+      effect_d.cas_cas[1][0][1][p] = phase_sat(from_next(limit_d.rtw_l, ph));
+      effect_d.cas_cas[1][1][0][p] = phase_sat(from_next(limit_d.wtr_l, ph));
+      effect_d.cas_pre[0][p]       = phase_sat(from_next(limit_d.rtp, ph));
+      effect_d.cas_pre[1][p]       = phase_sat(from_next(limit_d.wr_pre, ph));
+      effect_d.act_act[0][p]       = phase_sat(from_next(limit_d.rrd_s, ph));
+      effect_d.act_act[1][p]       = phase_sat(from_next(limit_d.rrd_l, ph));
     end
 
     // Data bus after a burst: end plus gap, less the next command's latency
@@ -171,8 +169,8 @@ module vd_timing
       for (int p = 0; p < NumPhases; p++) begin
         for (int o = 0; o < 2; o++) begin
           for (int c = 0; c < 2; c++) begin
-            th_t start, need;
-            start = th_t'(p) + (w[0] ? cwl : cl) + (o[0] ? th_t'(timing_i.rtr) : '0);
+            limit_t start, need;
+            start = limit_t'(p) + (w[0] ? cwl : cl) + (o[0] ? limit_t'(timing_i.rtr) : '0);
             need = c[0] ? cwl : cl;
             bus_tab_d[w][p][o][c] = phase_sat((start > need) ? start - need : '0);
           end
@@ -185,11 +183,11 @@ module vd_timing
   // because the set is copied only while every queue is drained.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      lim_q     <= '0;
+      limit_q   <= '0;
       effect_q  <= '0;
       bus_tab_q <= '0;
     end else begin
-      lim_q     <= lim_d;
+      limit_q   <= limit_d;
       effect_q  <= effect_d;
       bus_tab_q <= bus_tab_d;
     end
@@ -280,13 +278,13 @@ module vd_timing
 
   // The four values of a reload come from registers ahead of the decision,
   // which only picks one by its phase.
-  function automatic cnt_t load(input th_t limit, input phase_t phase);
+  function automatic cnt_t load(input limit_t limit, input phase_t phase);
     cnt_t by_phase[NumPhases];
     for (int q = 0; q < NumPhases; q++) by_phase[q] = cnt_t'(from_next(limit, phase_t'(q)));
     return by_phase[phase];
   endfunction
 
-  function automatic long_t load_long(input th_t limit, input phase_t phase);
+  function automatic long_t load_long(input limit_t limit, input phase_t phase);
     long_t by_phase[NumPhases];
     for (int q = 0; q < NumPhases; q++) by_phase[q] = long_t'(from_next(limit, phase_t'(q)));
     return by_phase[phase];
@@ -396,10 +394,10 @@ module vd_timing
           rd_bank  = rd_here && (cas_bank == bank_t'(b));
           wr_bank  = wr_here && (cas_bank == bank_t'(b));
 
-          rc_q[r][b]  <= act_bank ? load(lim_q.rc, pa_phase) : count(rc_q[r][b]);
-          rp_q[r][b]  <= pre_bank ? load(lim_q.rp, pa_phase) : count(rp_q[r][b]);
-          rtp_q[r][b] <= rd_bank ? load(lim_q.rtp, cas_phase) : count(rtp_q[r][b]);
-          wr_q[r][b]  <= wr_bank ? load(lim_q.wr_pre, cas_phase) : count(wr_q[r][b]);
+          rc_q[r][b]  <= act_bank ? load(limit_q.rc, pa_phase) : count(rc_q[r][b]);
+          rp_q[r][b]  <= pre_bank ? load(limit_q.rp, pa_phase) : count(rp_q[r][b]);
+          rtp_q[r][b] <= rd_bank ? load(limit_q.rtp, cas_phase) : count(rtp_q[r][b]);
+          wr_q[r][b]  <= wr_bank ? load(limit_q.wr_pre, cas_phase) : count(wr_q[r][b]);
           if (act_bank) open_q[r][b] <= 1'b1;
           else if (pre_bank) open_q[r][b] <= 1'b0;
         end
@@ -411,80 +409,80 @@ module vd_timing
           rd_group  = rd_here && (cas_issue_i.bg == bg_t'(g));
           wr_group  = wr_here && (cas_issue_i.bg == bg_t'(g));
 
-          rrd_l_q[r][g]   <= act_group ? load(lim_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
-          rd_rd_l_q[r][g] <= rd_group ? load(lim_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
-          rd_wr_l_q[r][g] <= rd_group ? load(lim_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
-          wr_rd_l_q[r][g] <= wr_group ? load(lim_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
-          wr_wr_l_q[r][g] <= wr_group ? load(lim_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
+          rrd_l_q[r][g]   <= act_group ? load(limit_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
+          rd_rd_l_q[r][g] <= rd_group ? load(limit_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
+          rd_wr_l_q[r][g] <= rd_group ? load(limit_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
+          wr_rd_l_q[r][g] <= wr_group ? load(limit_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
+          wr_wr_l_q[r][g] <= wr_group ? load(limit_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
         end
 
         // Activates
-        rrd_s_q[r]  <= act_here ? load(lim_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
-        faw_q[r][0] <= act_here ? load(lim_q.faw, pa_phase) : count(faw_q[r][0]);
+        rrd_s_q[r]  <= act_here ? load(limit_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
+        faw_q[r][0] <= act_here ? load(limit_q.faw, pa_phase) : count(faw_q[r][0]);
         for (int k = 1; k < 4; k++) begin
           faw_q[r][k] <= act_here ? count(faw_q[r][k-1]) : count(faw_q[r][k]);
         end
-        ras_any_q[r] <= act_here ? load(lim_q.ras, pa_phase) : count(ras_any_q[r]);
+        ras_any_q[r] <= act_here ? load(limit_q.ras, pa_phase) : count(ras_any_q[r]);
 
         // Column commands
-        rd_rd_s_q[r] <= rd_here ? load(lim_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
-        rd_wr_s_q[r] <= rd_here ? load(lim_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
-        wr_rd_s_q[r] <= wr_here ? load(lim_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
-        wr_wr_s_q[r] <= wr_here ? load(lim_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
-        rtp_any_q[r] <= rd_here ? load(lim_q.rtp, cas_phase) : count(rtp_any_q[r]);
-        wr_any_q[r] <= wr_here ? load(lim_q.wr_pre, cas_phase) : count(wr_any_q[r]);
-        rdpden_q[r] <= rd_here ? load(lim_q.rdpden, cas_phase) : count(rdpden_q[r]);
-        wrpden_q[r] <= wr_here ? load(lim_q.wrpden, cas_phase) : count(wrpden_q[r]);
+        rd_rd_s_q[r] <= rd_here ? load(limit_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
+        rd_wr_s_q[r] <= rd_here ? load(limit_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
+        wr_rd_s_q[r] <= wr_here ? load(limit_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
+        wr_wr_s_q[r] <= wr_here ? load(limit_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
+        rtp_any_q[r] <= rd_here ? load(limit_q.rtp, cas_phase) : count(rtp_any_q[r]);
+        wr_any_q[r] <= wr_here ? load(limit_q.wr_pre, cas_phase) : count(wr_any_q[r]);
+        rdpden_q[r] <= rd_here ? load(limit_q.rdpden, cas_phase) : count(rdpden_q[r]);
+        wrpden_q[r] <= wr_here ? load(limit_q.wrpden, cas_phase) : count(wrpden_q[r]);
 
         // Precharge, refresh, power and mode registers
-        rp_any_q[r] <= pre_any ? load(lim_q.rp, pa_phase) : count(rp_any_q[r]);
+        rp_any_q[r] <= pre_any ? load(limit_q.rp, pa_phase) : count(rp_any_q[r]);
         rfc_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdRef, CmdSre})) ? load_long(
-            lim_q.rfc, pa_phase
+            limit_q.rfc, pa_phase
         ) : count_long(
             rfc_q[r]
         );
         xp_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
-            lim_q.xp, pa_phase
+            limit_q.xp, pa_phase
         ) : count(
             xp_q[r]
         );
         cke_hi_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
-            lim_q.cke, pa_phase
+            limit_q.cke, pa_phase
         ) : count(
             cke_hi_q[r]
         );
         cke_lo_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPde)) ? load(
-            lim_q.cke, pa_phase
+            limit_q.cke, pa_phase
         ) : count(
             cke_lo_q[r]
         );
         ckesr_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSre)) ? load(
-            lim_q.ckesr, pa_phase
+            limit_q.ckesr, pa_phase
         ) : count(
             ckesr_q[r]
         );
         xs_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
-            lim_q.xs, pa_phase
+            limit_q.xs, pa_phase
         ) : count_long(
             xs_q[r]
         );
         xsdll_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
-            lim_q.xsdll, pa_phase
+            limit_q.xsdll, pa_phase
         ) : count_long(
             xsdll_q[r]
         );
         mod_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
-            lim_q.mod, pa_phase
+            limit_q.mod, pa_phase
         ) : count(
             mod_q[r]
         );
         mrd_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
-            lim_q.mrd, pa_phase
+            limit_q.mrd, pa_phase
         ) : count(
             mrd_q[r]
         );
         zqcs_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdZqcs, CmdZqcl})) ? load(
-            lim_q.zqcs, pa_phase
+            limit_q.zqcs, pa_phase
         ) : count(
             zqcs_q[r]
         );
@@ -503,17 +501,17 @@ module vd_timing
       // Requestors
       for (int p = 0; p < Requestors; p++) begin
         if (pa_own && act && (pa_req == req_idx_t'(p))) begin
-          own_rrd_s_q[p]  <= load(lim_q.rrd_s, pa_phase);
-          own_rrd_l_q[p]  <= load(lim_q.rrd_l, pa_phase);
+          own_rrd_s_q[p]  <= load(limit_q.rrd_s, pa_phase);
+          own_rrd_l_q[p]  <= load(limit_q.rrd_l, pa_phase);
           own_act_bg_q[p] <= pa_issue_i.bg;
         end else begin
           own_rrd_s_q[p] <= count(own_rrd_s_q[p]);
           own_rrd_l_q[p] <= count(own_rrd_l_q[p]);
         end
         if (cas_own && (cas_req == req_idx_t'(p))) begin
-          own_rd_same_q[p]  <= load(cas_wr ? lim_q.wtr_l : lim_q.own_rd_rd, cas_phase);
-          own_rd_other_q[p] <= load(cas_wr ? lim_q.wtr_s : lim_q.own_rd_rd, cas_phase);
-          own_wr_q[p]       <= load(cas_wr ? lim_q.own_wr_wr : lim_q.own_rd_wr, cas_phase);
+          own_rd_same_q[p]  <= load(cas_wr ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
+          own_rd_other_q[p] <= load(cas_wr ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
+          own_wr_q[p]       <= load(cas_wr ? limit_q.own_wr_wr : limit_q.own_rd_wr, cas_phase);
           own_cas_bg_q[p]   <= cas_issue_i.bg;
         end else begin
           own_rd_same_q[p]  <= count(own_rd_same_q[p]);
@@ -539,20 +537,20 @@ module vd_timing
   // Earliest phases of the next cycle per bank, group and rank
   // ===========================================================================
   function automatic phase_num_t wait_of(input cnt_t value);
-    return phase_sat(th_t'(count(value)));
+    return phase_sat(limit_t'(count(value)));
   endfunction
 
   function automatic phase_num_t wait_long(input long_t value);
-    return phase_sat(th_t'(count_long(value)));
+    return phase_sat(limit_t'(count_long(value)));
   endfunction
 
   function automatic phase_num_t later(input phase_num_t a, input phase_num_t b);
     return (a > b) ? a : b;
   endfunction
 
-  function automatic phase_num_t wait_less(input cnt_t value, input th_t offset);
-    th_t left;
-    left = th_t'(count(value));
+  function automatic phase_num_t wait_less(input cnt_t value, input limit_t offset);
+    limit_t left;
+    left = limit_t'(count(value));
     return phase_sat((left > offset) ? left - offset : '0);
   endfunction
 
@@ -582,8 +580,8 @@ module vd_timing
       phase_num_t base, common;
 
       for (int b = 0; b < NumBanks; b++) begin
-        bank_cas[r][b] = wait_less(rc_q[r][b], lim_q.rc_rcd);
-        bank_pre[r][b] = later(wait_less(rc_q[r][b], lim_q.rc_ras),
+        bank_cas[r][b] = wait_less(rc_q[r][b], limit_q.rc_rcd);
+        bank_pre[r][b] = later(wait_less(rc_q[r][b], limit_q.rc_ras),
                                later(wait_of(rtp_q[r][b]), wait_of(wr_q[r][b])));
         bank_act[r][b] = later(wait_of(rc_q[r][b]), wait_of(rp_q[r][b]));
       end
@@ -776,32 +774,42 @@ module vd_timing
   // ===========================================================================
   // Assertions
   // ===========================================================================
+`ifndef VD_NO_ASSERT
+  localparam cnt_t CntMax = '1;
+  localparam long_t LongMax = '1;
+  localparam limit_t CntFit = limit_t'(CntMax) + limit_t'(1);
+  localparam limit_t LongFit = limit_t'(LongMax) + limit_t'(1);
+
   // A limit past the counter range would be cut short. A counter loads at
   // most the limit less one, so a limit of CntMax + 1 still fits.
-  `VD_ASSERT(a_long_fit,
-             (lim_q.rfc <= LongFit) && (lim_q.xs <= LongFit) && (lim_q.xsdll <= LongFit), clk_i,
-             rst_ni)
-  `VD_ASSERT(
-      a_bank_fit,
-      (lim_q.rc <= CntFit) && (lim_q.ras <= CntFit) && (lim_q.wr_pre <= CntFit) && (lim_q.rp <= CntFit) && (lim_q.rtp <= CntFit),
-      clk_i, rst_ni)
+  logic long_fit, bank_fit, rank_fit, cas_after_rcd, act_after_rp;
+
+  always_comb begin
+    long_fit = (limit_q.rfc <= LongFit) && (limit_q.xs <= LongFit) && (limit_q.xsdll <= LongFit);
+    bank_fit      = (limit_q.rc <= CntFit) && (limit_q.ras <= CntFit) &&
+                    (limit_q.wr_pre <= CntFit) && (limit_q.rp <= CntFit) &&
+                    (limit_q.rtp <= CntFit);
+    rank_fit      = (limit_q.faw <= CntFit) && (limit_q.wtr_l <= CntFit) &&
+                    (limit_q.rtw_l <= CntFit) && (limit_q.zqcs <= CntFit) &&
+                    (limit_q.mod <= CntFit) && (limit_q.wrpden <= CntFit) &&
+                    (limit_q.rdpden <= CntFit) && (limit_q.xp <= CntFit) &&
+                    (limit_q.own_rd_wr <= CntFit);
+    cas_after_rcd = limit_t'(rc_q[cas_rank][cas_bank]) <= limit_t'(cas_phase) + limit_q.rc_rcd;
+    act_after_rp  = (rp_q[pa_rank][pa_bank] <= cnt_t'(pa_phase)) &&
+                    (rc_q[pa_rank][pa_bank] <= cnt_t'(pa_phase));
+  end
+
+  `VD_ASSERT(a_long_fit, long_fit, clk_i, rst_ni)
+  `VD_ASSERT(a_bank_fit, bank_fit, clk_i, rst_ni)
+  `VD_ASSERT(a_rank_fit, rank_fit, clk_i, rst_ni)
   // tRCD and tRAS are read from the tRC counter
   `VD_ASSERT(a_rc_covers, (timing_i.rc >= timing_i.ras) && (timing_i.ras >= timing_i.rcd), clk_i,
              rst_ni)
-  `VD_ASSERT(
-      a_rank_fit,
-      (lim_q.faw <= CntFit) && (lim_q.wtr_l <= CntFit) && (lim_q.rtw_l <= CntFit) && (lim_q.zqcs <= CntFit) && (lim_q.mod <= CntFit) && (lim_q.wrpden <= CntFit) && (lim_q.rdpden <= CntFit) && (lim_q.xp <= CntFit) && (lim_q.own_rd_wr <= CntFit),
-      clk_i, rst_ni)
-
   `VD_ASSERT(a_act_to_closed_bank, !act || !open_q[pa_rank][pa_bank], clk_i, rst_ni)
   `VD_ASSERT(a_cas_to_open_bank, !cas_hit || open_q[cas_rank][cas_bank], clk_i, rst_ni)
   `VD_ASSERT(a_cas_cke_high, !cas_hit || (power_q[cas_rank] == PowerUp), clk_i, rst_ni)
-  `VD_ASSERT(a_cas_after_rcd,
-             !cas_hit || (th_t'(rc_q[cas_rank][cas_bank]) <= th_t'(cas_phase) + lim_q.rc_rcd),
-             clk_i, rst_ni)
-  `VD_ASSERT(
-      a_act_after_rp,
-      !act || ((rp_q[pa_rank][pa_bank] <= cnt_t'(pa_phase)) && (rc_q[pa_rank][pa_bank] <= cnt_t'(pa_phase))),
-      clk_i, rst_ni)
+  `VD_ASSERT(a_cas_after_rcd, !cas_hit || cas_after_rcd, clk_i, rst_ni)
+  `VD_ASSERT(a_act_after_rp, !act || act_after_rp, clk_i, rst_ni)
+`endif
 
 endmodule

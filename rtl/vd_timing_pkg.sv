@@ -13,10 +13,10 @@ package vd_timing_pkg;
   // cycle and saturate at PhaseMax, which the data bus never reaches.
   localparam int unsigned PhaseNumWidth = 5;
   localparam int unsigned PhaseMax = (1 << PhaseNumWidth) - 1;
-  localparam int unsigned ThWidth = 12;
+  localparam int unsigned LimitWidth = 12;
 
   typedef logic [PhaseNumWidth-1:0] phase_num_t;
-  typedef logic [ThWidth-1:0] th_t;
+  typedef logic [LimitWidth-1:0] limit_t;
   typedef logic [NumPhases-1:0] phase_mask_t;
 
   // ---------------------------------------------------------------------------
@@ -46,8 +46,8 @@ package vd_timing_pkg;
   // ---------------------------------------------------------------------------
   // Helpers
   // ---------------------------------------------------------------------------
-  function automatic phase_num_t phase_sat(input th_t value);
-    return (value > th_t'(PhaseMax)) ? phase_num_t'(PhaseMax) : phase_num_t'(value);
+  function automatic phase_num_t phase_sat(input limit_t value);
+    return (value > limit_t'(PhaseMax)) ? phase_num_t'(PhaseMax) : phase_num_t'(value);
   endfunction
 
   // Phases q of the cycle with q >= earliest

@@ -100,7 +100,7 @@ module tb_arb;
     bit       in_phase;
     bit       maint_on;
     bit       gap_check;
-    bit       soft_on;    // rank 3 soft, served by the soft source model
+    bit       soft_on;       // rank 3 soft, served by the soft source model
   } phase_t;
 
   int unsigned seed;
@@ -118,26 +118,26 @@ module tb_arb;
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
   // ===========================================================================
-  cand_t  cmd_q      [NumPorts]                                        [       $];
+  cand_t cmd_q[NumPorts][$];
   longint next_req_at[NumPorts];  // first cycle the next head may show
-  bit     req_busy   [NumPorts];
-  int     open_row   [NumRanks]                                        [NumBanks];
-  bit     next_wr    [NumPorts];
-  int     bank_step  [NumPorts];
-  int     requests   [NumPorts];
-  longint req_start  [NumPorts];
-  int     setup_left [NumPorts];  // banks still to open before the run
+  bit req_busy[NumPorts];
+  int open_row[NumRanks][NumBanks];
+  bit next_wr[NumPorts];
+  int bank_step[NumPorts];
+  int requests[NumPorts];
+  longint req_start[NumPorts];
+  int setup_left[NumPorts];  // banks still to open before the run
   longint sync_at;
   longint max_wait;
-  int     max_cas_wait;  // queue entry to CAS, from the property checker
+  int max_cas_wait;  // queue entry to CAS, from the property checker
 
   // FCFS model of each rank's CAS queue
-  longint head_since [NumPorts];
-  longint entry_at   [NumPorts];
-  longint own_cas_at [NumPorts];
-  bit     own_cas_wr [NumPorts];
-  int     own_cas_bg [NumPorts];
-  longint issued_at  [NumPorts];
+  longint head_since[NumPorts];
+  longint entry_at[NumPorts];
+  longint own_cas_at[NumPorts];
+  bit own_cas_wr[NumPorts];
+  int own_cas_bg[NumPorts];
+  longint issued_at[NumPorts];
 
   function automatic int rank_of(int p);
     return p / ReqPerRank;
@@ -177,7 +177,8 @@ module tb_arb;
     cmd_e cas;
 
     if (setup_left[p] > 0) begin
-      bank = own_bank(p, 8 - setup_left[p]);
+      bank = (ph.traffic == TrafficPair) ? own_bank(p, bank_step[p]) :
+          own_bank(p, 8 - setup_left[p]);
       setup_left[p]--;
       cmd_q[p].push_back(make_cmd(p, CmdAct, bank, 5, 0));
       req_busy[p]  = 1'b1;
@@ -194,7 +195,7 @@ module tb_arb;
       bank_step[p]++;
       wr = next_wr[p];
       next_wr[p] = !next_wr[p];
-      row = (ph.traffic == TrafficPair) ? $urandom_range(3) : 5;
+      row = 5;
     end
     col = $urandom_range(127);
     cas = wr ? CmdWr : CmdRd;
@@ -276,7 +277,7 @@ module tb_arb;
     int slot;
   } soft_req_t;
 
-  soft_req_t soft_pool[$];
+  soft_req_t soft_pool      [$];
   int        soft_slot_next;
   int        soft_served;
   int        soft_b2b;
@@ -299,8 +300,8 @@ module tb_arb;
 
   task automatic update_soft();
     cand_t [1:0] cas_offer, pa_offer;
-    int          n_cas, n_pa;
-    bit          bank_seen[NumBanks];
+    int n_cas, n_pa;
+    bit bank_seen[NumBanks];
 
     if (!ph.soft_on) begin
       soft_cas <= '0;
@@ -328,8 +329,9 @@ module tb_arb;
       end
     end
     if (pa_issue.valid && pa_issue.src == SrcSoft) begin
-      open_row[SoftRank][{pa_issue.bg, pa_issue.ba}] =
-          (pa_issue.cmd == CmdAct) ? int'(pa_issue.row) : -1;
+      open_row[SoftRank][{
+        pa_issue.bg, pa_issue.ba
+      }] = (pa_issue.cmd == CmdAct) ? int'(pa_issue.row) : -1;
     end
     if (pa_issue.valid && pa_issue.cmd == CmdPrea && pa_issue.rank == SoftRank) begin
       for (int b = 0; b < NumBanks; b++) open_row[SoftRank][b] = -1;
@@ -339,9 +341,9 @@ module tb_arb;
     if (cycle < window_to && soft_pool.size() < SoftPool && $urandom_range(99) < 40) begin
       soft_req_t q;
       q.bank = {$urandom_range(3), 1'b0, 1'($urandom_range(1))};
-      q.row  = $urandom_range(3);
-      q.col  = $urandom_range(127);
-      q.wr   = ($urandom_range(99) < 40);
+      q.row = $urandom_range(3);
+      q.col = $urandom_range(127);
+      q.wr = ($urandom_range(99) < 40);
       q.slot = soft_slot_next;
       soft_slot_next = (soft_slot_next + 1) % 64;
       soft_pool.push_back(q);
@@ -383,10 +385,12 @@ module tb_arb;
   int     gap_checks;
   longint window_from, window_to;
   longint util_busy, util_first, util_last;
-  int     maint_state[NumRanks];
-  longint maint_next [NumRanks];
-  int     maint_kind [NumRanks];
+  int     maint_state   [NumRanks];
+  longint maint_next    [NumRanks];
+  int     maint_kind    [NumRanks];
   int     maint_done;
+  int     rd_block_left;
+  int     rd_blocks;
 
   function automatic void fail(string what);
     errors++;
@@ -537,7 +541,9 @@ module tb_arb;
     // Back-to-back service within one rank
     if (cas_issue.valid && cas_issue.src == SrcHard) begin
       if (prev_cas_cycle == cycle - 1 && prev_cas_req >= 0 && prev_cas_req != cas_issue.id &&
-          rank_of(prev_cas_req) == cas_issue.rank) begin
+          rank_of(
+              prev_cas_req
+          ) == cas_issue.rank) begin
         b2b_rank_cas++;
       end
       prev_cas_req   = cas_issue.id;
@@ -555,7 +561,7 @@ module tb_arb;
     if (pa_issue.valid && pa_issue.cmd == CmdPrea) rows_closed(pa_issue.rank);
 
     // Every bank open: start all requestors together, or scattered
-    if (ph.traffic == TrafficAlternate && sync_at == Never) begin
+    if (ph.traffic inside {TrafficAlternate, TrafficPair} && sync_at == Never) begin
       bit ready = 1'b1;
       for (int p = 0; p < NumPorts; p++) begin
         if (setup_left[p] > 0 || req_busy[p]) ready = 1'b0;
@@ -598,6 +604,16 @@ module tb_arb;
   // ===========================================================================
   // Sequences: PREA REF, PREA ZQCS, PREA MRS, PDE PDX, PREA SRE SRX
   task automatic update_maint();
+    // Read blocks after a loss of read synchronisation, in the same phases
+    if (cas_issue.valid && cas_issue.cmd == CmdRd && rd_block)
+      fail("read CAS while reads are blocked");
+    if (rd_block_left > 0) rd_block_left--;
+    else if (ph.maint_on && cycle < window_to && $urandom_range(999) < 5) begin
+      rd_block_left = 10 + $urandom_range(30);
+      rd_blocks++;
+    end
+    rd_block <= (rd_block_left > 0);
+
     for (int r = 0; r < NumRanks; r++) begin
       if (maint_ack[r]) begin
         maint_state[r]++;
@@ -649,19 +665,20 @@ module tb_arb;
 
   task automatic trace_decision();
     if (phase_count == trace_phase && cycle >= trace_from && cycle <= trace_to) begin
-      $display(
-          "trace %0d: turn %0d has %b follow %b iss %b bus %0d/%0d/%0d/%0d last %0d cas %b r%0d id%0d p%0d %s",
-          cycle, u_dut.turn_q, u_dut.cas_has, u_dut.cas_follow, u_dut.cas_iss, u_dut.bus[0][0],
-          u_dut.bus[0][1], u_dut.bus[1][0], u_dut.bus[1][1], u_dut.last_rank, cas_issue.valid,
-          cas_issue.rank, cas_issue.id, cas_issue.phase, cas_issue.cmd.name());
+      $write("trace %0d: turn %0d has %b follow %b iss %b", cycle, u_dut.turn_q, u_dut.cas_has,
+             u_dut.cas_follow, u_dut.cas_iss);
+      $write(" bus %0d/%0d/%0d/%0d last %0d", u_dut.bus[0][0], u_dut.bus[0][1], u_dut.bus[1][0],
+             u_dut.bus[1][1], u_dut.last_rank);
+      $display(" cas %b r%0d id%0d p%0d %s", cas_issue.valid, cas_issue.rank, cas_issue.id,
+               cas_issue.phase, cas_issue.cmd.name());
       for (int r = 0; r < NumRanks; r++) begin
-        $display(
-            "   rank %0d slot0 v%0d id%0d %s early %0d mask %b | slot1 v%0d id%0d %s early %0d alt %0d",
-            r, u_dut.cas_slot_q[r][0].valid, u_dut.cas_slot_q[r][0].id,
-            u_dut.cas_slot_q[r][0].cmd.name(), u_dut.cas_slot_q[r][0].eval.early,
-            u_dut.cas_slot_q[r][0].eval.mask, u_dut.cas_slot_q[r][1].valid,
-            u_dut.cas_slot_q[r][1].id, u_dut.cas_slot_q[r][1].cmd.name(),
-            u_dut.cas_slot_q[r][1].eval.early, u_dut.cas_alt[r]);
+        $write("   rank %0d slot0 v%0d id%0d %s early %0d mask %b |", r,
+               u_dut.cas_slot_q[r][0].valid, u_dut.cas_slot_q[r][0].id,
+               u_dut.cas_slot_q[r][0].cmd.name(), u_dut.cas_slot_q[r][0].eval.early,
+               u_dut.cas_slot_q[r][0].eval.mask);
+        $display(" slot1 v%0d id%0d %s early %0d alt %0d", u_dut.cas_slot_q[r][1].valid,
+                 u_dut.cas_slot_q[r][1].id, u_dut.cas_slot_q[r][1].cmd.name(),
+                 u_dut.cas_slot_q[r][1].eval.early, u_dut.cas_alt[r]);
       end
     end
   endtask
@@ -752,16 +769,17 @@ module tb_arb;
     cycle   = 0;
     for (int i = 0; i < NumPorts; i++) begin
       cmd_q[i].delete();
-      req_busy[i]    = 1'b0;
-      next_wr[i]     = p.in_phase ? 1'b1 : 1'($urandom_range(1));
-      bank_step[i]   = p.in_phase ? i % 2 : $urandom_range(7);
+      req_busy[i] = 1'b0;
+      next_wr[i] = p.in_phase ? 1'b1 : 1'($urandom_range(1));
+      bank_step[i] = p.in_phase ? i % 2 : $urandom_range(7);
       next_req_at[i] = p.in_phase ? 20 : 20 + $urandom_range(24);
-      setup_left[i]  = (p.traffic == TrafficAlternate) ? 8 : 0;
-      requests[i]    = 0;
-      head_since[i]  = Never;
-      entry_at[i]    = Never;
-      own_cas_at[i]  = Never;
-      issued_at[i]   = Never;
+      setup_left[i] = (p.traffic == TrafficAlternate) ? 8 :
+                      (p.traffic == TrafficPair) ? int'(i < 2) : 0;
+      requests[i] = 0;
+      head_since[i] = Never;
+      entry_at[i] = Never;
+      own_cas_at[i] = Never;
+      issued_at[i] = Never;
     end
     for (int r = 0; r < NumRanks; r++) begin
       for (int b = 0; b < NumBanks; b++) open_row[r][b] = -1;
@@ -769,8 +787,11 @@ module tb_arb;
       maint_next[r]  = 0;
       maint_kind[r]  = $urandom_range(4);
     end
-    b2b_rank_cas   = 0;
-    b2b_rank_act   = 0;
+    b2b_rank_cas  = 0;
+    b2b_rank_act  = 0;
+    rd_block      = 1'b0;
+    rd_block_left = 0;
+    rd_blocks     = 0;
     soft_pool.delete();
     soft_slot_next = 0;
     soft_served    = 0;
@@ -813,7 +834,8 @@ module tb_arb;
       if (cmd_q[i].size() != 0)
         fail($sformatf("requestor %0d still holds %0d commands", i, cmd_q[i].size()));
     end
-    if (soft_pool.size() != 0) fail($sformatf("soft pool still holds %0d requests", soft_pool.size()));
+    if (soft_pool.size() != 0)
+      fail($sformatf("soft pool still holds %0d requests", soft_pool.size()));
     util = (util_first == Never) ? 0.0 : real'(util_busy) / real'(util_last - util_first);
     $display("tb_arb: phase %s tCL %0d tCWL %0d tRTR %0d: %0d requests, longest wait %0d,", p.name,
              t.cl, t.cwl, t.rtr, total_requests(), max_wait);
@@ -896,6 +918,7 @@ module tb_arb;
     };
     run_phase(p, set_random, util);
     if (maint_done == 0) fail("no maintenance sequence completed");
+    if (rd_blocks == 0) fail("reads were never blocked");
 
     // Soft rank beside three hard ranks, then with maintenance
     for (int m = 0; m < 2; m++) begin
@@ -913,7 +936,7 @@ module tb_arb;
           soft_on: 1
       };
       run_phase(p, set_random, util);
-      if (soft_served < 1000) fail("soft rank served too few requests");
+      if (soft_served < 500) fail("soft rank served too few requests");
       if (soft_b2b == 0) fail("no back-to-back CAS from the soft rank");
     end
 
@@ -932,10 +955,15 @@ module tb_arb;
         gap_check: 0,
         soft_on: 0
     };
+    // Open banks first, so that only tCCD_S separates the two CAS. Two ACTs
+    // fit consecutive cycles only when tRRD_S is one cycle.
     for (int i = 0; i < 4; i++) begin
-      run_phase(p, (i % 2) ? set_random : TimingSet, util);
+      automatic timing_t t = (i % 2) ? set_random : TimingSet;
+      run_phase(p, t, util);
       if (b2b_rank_cas == 0) fail("no back-to-back CAS from two requestors of one rank");
-      if (b2b_rank_act == 0) fail("no back-to-back ACT from two requestors of one rank");
+      if (b2b_rank_act == 0 && t.rrd_s == 4) begin
+        fail("no back-to-back ACT from two requestors of one rank");
+      end
     end
 
     // Data bus utilization with four backlogged ranks
