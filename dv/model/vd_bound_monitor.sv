@@ -106,6 +106,13 @@ module vd_bound_monitor
     end
   endfunction
 
+  // A commit in mid-traffic drains the back end before its configuration
+  // takes effect, so requests seen since then already run under it
+  function automatic void reconfigure(cfg_t c);
+    if (!armed) arm(c);
+    else cfg = c;
+  endfunction
+
   // Requests in flight or started while set are measured but not checked,
   // for a read synchronisation recovery that the bound does not cover
   function automatic void exempt(bit on);
@@ -122,6 +129,15 @@ module vd_bound_monitor
           ) < cycle) begin
         close_request(p);
       end
+    end
+  endfunction
+
+  // The same for one idle port, while other ports carry traffic
+  function automatic void settle_port(int unsigned p);
+    if (req[p].active && req[p].cas_count > 0 && request_end(
+            req[p].last_cycle, req[p].last_phase, req[p].last_write, cfg.timing
+        ) < cycle) begin
+      close_request(p);
     end
   endfunction
 

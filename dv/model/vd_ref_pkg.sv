@@ -903,6 +903,17 @@ package vd_ref_pkg;
     return a_lo < b_hi && b_lo < a_hi;
   endfunction
 
+  // Power-down exit term T_pd that the commit adds to BOUND, with W_pa of
+  // four ranks because PD_EN makes every rank compete
+  function automatic int pd_exit_cycles(cfg_t cfg);
+    int cke;
+    int xp;
+    cke = (cfg.timing.cke > 5) ? int'(cfg.timing.cke) : 5;
+    xp  = (cfg.timing.xp > 7) ? int'(cfg.timing.xp) : 7;
+    return (cke + xp + 4 * NumRanks + 3) / 4 + (cfg.pwr.lp_en ? ((int'(
+        cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4) : 0);
+  endfunction
+
   // Code a commit of this shadow configuration returns
   function automatic commit_code_e expected_commit(cfg_t cfg);
     bit overlap;
@@ -959,11 +970,10 @@ package vd_ref_pkg;
 
     budget = 1'b0;
     for (int r = 0; r < NumRanks; r++) begin
-      int unsigned exit_cycles;
       if (!cfg.rank_hard[r] || !cfg.pwr.pd_en[r]) continue;
-      exit_cycles = (int'(cfg.timing.cke) + int'(cfg.timing.xp) + 3) / 4;
-      if (cfg.pwr.lp_en) exit_cycles += cfg.pwr.lp_wakeup_cycles;
-      if (int'(cfg.pwr.hard_bound[r]) + exit_cycles > int'(cfg.pwr.hard_budget[r])) budget = 1'b1;
+      if (int'(cfg.pwr.hard_bound[r]) + pd_exit_cycles(cfg) > int'(cfg.pwr.hard_budget[r])) begin
+        budget = 1'b1;
+      end
     end
 
     if (overlap) return CommitOverlap;
@@ -1073,9 +1083,11 @@ package vd_ref_pkg;
     return max2(max2(a, b), c);
   endfunction
 
-  // Ranks with at least one enabled port
+  // Ranks that can issue commands: all four once refresh or power-down can
+  // reach every rank, otherwise those with at least one enabled port
   function automatic int unsigned competing_ranks(cfg_t cfg);
     logic [NumRanks-1:0] used;
+    if (cfg.refresh.ref_en || cfg.pwr.pd_en != '0) return NumRanks;
     used = '0;
     for (int p = 0; p < NumPorts; p++) begin
       port_cfg_t pc;
@@ -1132,74 +1144,117 @@ package vd_ref_pkg;
     return b;
   endfunction
 
-  // Bound in controller cycles of one request class of a hard port
   // ---------------------------------------------------------------------------
-  // Maintenance terms, in cycles
+  // Refresh frame and maintenance terms, in cycles
   // ---------------------------------------------------------------------------
-  // The update slot comes with the refresh unit, which this release lacks,
-  // so its term is left out until then.
-  localparam bit UpdateSlotBuilt = 1'b0;
+  localparam int MaintWpa = 4 * NumRanks + 1;  // W_pa of four ranks, nCK
+
+  // The PHY may ask for self-refresh in a PHY master request. A test whose
+  // PHY never does may clear this to drop X_sr from the bound.
+  bit bound_phymstr_sr = SelfRefresh;
 
   function automatic int ceil4(int nck);
     return (nck + 3) / 4;
   endfunction
 
-  // Worst time until a rank can be precharged after its last command, nCK
+  function automatic int min2(int a, int b);
+    return (a < b) ? a : b;
+  endfunction
+
+  // Window W of the frame, eight to a frame
+  function automatic int frame_window(cfg_t cfg);
+    return int'(cfg.timing.refi) / 32;
+  endfunction
+
+  // Longest update slot U
+  function automatic int update_slot_len(cfg_t cfg);
+    return min2(int'(cfg.refresh.upd_slot), frame_window(cfg));
+  endfunction
+
+  // Time until a rank can be precharged after its last command, nCK
   function automatic int close_time(timing_t t);
-    return max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3;
+    return max2(max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3, 4);
   endfunction
 
-  // Complete ACT to data worst case of a read, cycles
-  function automatic int act_to_data(cfg_t cfg, bound_terms_t b);
-    return ceil4(
-        4 * CommandGap + b.w_act + int'(cfg.timing.faw) + max2(
-            cfg.timing.rcd, 4 * CommandGap) + int'(cfg.timing.cl) + 3 + b.c_rd + 3
-    );
-  endfunction
-
-  function automatic int refresh_term(cfg_t cfg, bound_terms_t b);
-    int scrub_line;
-    int zq;
-    int slot;
-    timing_t t;
-    t = cfg.timing;
-    scrub_line = 2 * b.w_pa + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8
-        + 2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr;
-    zq = cfg.refresh.zq_en ? int'(t.zqcs) + b.w_pa : 0;
-    slot = ceil4(
-        close_time(
-            t) + 2 * b.w_pa + int'(t.rp) + int'(t.rfc) + zq
-                       + (cfg.refresh.scrub_en ? int'(cfg.refresh.scrub_count) : 0) * scrub_line
-    );
-    return slot + act_to_data(cfg, b);
-  endfunction
-
-  function automatic int update_term(cfg_t cfg, bound_terms_t b, bit write);
-    timing_t t;
-    t = cfg.timing;
-    return ceil4(
-        close_time(
-            t) + 8 * b.ranks + int'(t.rp) + 4 * int'(cfg.refresh.upd_slot)
-                 + (write ? int'(t.xs) : int'(t.xsdll))
-    ) + act_to_data(
-        cfg, b
-    );
-  endfunction
-
-  function automatic int power_term(cfg_t cfg);
+  // Power-down wake-up allowance inside a refresh slot
+  function automatic int slot_wake(cfg_t cfg);
     return ceil4(int'(cfg.timing.cke) + int'(cfg.timing.xp)) + 8 +
         (cfg.pwr.lp_en ? int'(cfg.pwr.lp_wakeup_cycles) : 0);
   endfunction
 
-  // Terms that apply to one request class of a rank under this configuration
-  function automatic int maintenance_terms(cfg_t cfg, int unsigned rank, bound_class_e kind);
+  // Refresh slot length T_slot(r)
+  function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+    timing_t t;
+    int      nck;
+    int      slot;
+    t = cfg.timing;
+    nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 8) + max2(t.rfc, 8) +
+        (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0);
+    slot = ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
+    return min2(slot, frame_window(cfg));
+  endfunction
+
+  // Drain before the first grant of an update slot, D_upd
+  function automatic int update_drain(cfg_t cfg);
+    return CmdDelay + ceil4(
+        max2(
+            int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata),
+            int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat)) + 8
+    );
+  endfunction
+
+  // Self-refresh exit inside an update slot, X_upd
+  function automatic int update_sr_exit(cfg_t cfg);
+    return ceil4(MaintWpa + int'(cfg.timing.xs)) + 2;
+  endfunction
+
+  // Quiet time before the DFI low-power request, D_lp
+  function automatic int lp_delay(cfg_t cfg);
+    return CmdDelay + 1 + ceil4(
+        max2(
+            int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata),
+            int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat)) + 16
+    );
+  endfunction
+
+  // Complete ACT to data worst case after a closed row, T_a2d
+  function automatic int act_to_data(cfg_t cfg, bound_terms_t b);
+    timing_t t;
+    t = cfg.timing;
+    return ceil4(
+        max2(
+            t.rp, 4 * CommandGap
+        ) + b.w_act + int'(t.faw) + max2(
+            t.rcd, 4 * CommandGap) + int'(t.cl) + 3 + b.c_rd + 3
+    );
+  endfunction
+
+  function automatic int refresh_term(cfg_t cfg, bound_terms_t b, int unsigned rank);
+    return refresh_slot_len(cfg, rank) + act_to_data(cfg, b);
+  endfunction
+
+  function automatic int sr_exit_term(cfg_t cfg);
+    return bound_phymstr_sr ? ceil4(int'(cfg.timing.xsdll) - int'(cfg.timing.xs)) : 0;
+  endfunction
+
+  function automatic int update_term(cfg_t cfg, bound_terms_t b);
+    return update_slot_len(cfg) + act_to_data(cfg, b) + sr_exit_term(cfg);
+  endfunction
+
+  function automatic int power_term(cfg_t cfg, bound_terms_t b);
+    return ceil4(max2(cfg.timing.cke, 5) + max2(cfg.timing.xp, 7) + b.w_pa - 1) +
+        (cfg.pwr.lp_en ? max2(int'(cfg.pwr.lp_wakeup_cycles) + 2, 4) : 0);
+  endfunction
+
+  // Terms that apply to a request of a rank under this configuration
+  function automatic int maintenance_terms(cfg_t cfg, int unsigned rank);
     bound_terms_t b;
     int           sum;
     b   = bound_terms(cfg, rank);
     sum = 0;
-    if (cfg.refresh.ref_en) sum += refresh_term(cfg, b);
-    if (UpdateSlotBuilt) sum += update_term(cfg, b, kind inside {BndOpenWr, BndCloseWr});
-    if (cfg.pwr.pd_en[rank]) sum += power_term(cfg);
+    if (cfg.refresh.ref_en) sum += refresh_term(cfg, b, rank);
+    if (update_slot_len(cfg) != 0) sum += update_term(cfg, b);
+    if (cfg.pwr.pd_en[rank]) sum += power_term(cfg, b);
     return sum;
   endfunction
 
@@ -1222,7 +1277,7 @@ package vd_ref_pkg;
         x    = 4 * (t_rd + b.t_rmw) + int'(cfg.timing.cl) + 3 + b.c_wr;
       end
     endcase
-    return (x + 3) / 4 + CmdDelay + b.t_learn + maintenance_terms(cfg, cfg.port[port].rank, kind);
+    return (x + 3) / 4 + CmdDelay + b.t_learn + maintenance_terms(cfg, cfg.port[port].rank);
   endfunction
 
   function automatic bound_class_e bound_class(req_type_e kind, bit partial);
@@ -1264,10 +1319,41 @@ package vd_ref_pkg;
     $display("  W_act  %4d    P_own  %4d    P_act  %4d", b.w_act, b.p_own, b.p_act);
     $display("  A open %4d    A close %3d    T_rmw  %4d cycles    T_learn %3d cycles", b.a_open,
              b.a_close, b.t_rmw, b.t_learn);
-    $display("Maintenance terms in cycles, added once their units are built");
-    $display("  refresh %4d    update %4d / %0d (read / write)    power-down exit %4d",
-             refresh_term(cfg, b), update_term(cfg, b, 1'b0), update_term(cfg, b, 1'b1),
-             power_term(cfg));
+    $display("Maintenance terms in cycles");
+    $display("  W      %4d    U      %4d    T_a2d  %4d    X_sr   %4d", frame_window(cfg),
+             update_slot_len(cfg), act_to_data(cfg, b), sr_exit_term(cfg));
+    $display("  T_slot %4d    T_ref  %4d    T_upd  %4d    T_pd   %4d", refresh_slot_len(cfg, rank),
+             refresh_term(cfg, b, rank), update_term(cfg, b), power_term(cfg, b));
+    $display("  applied: refresh %0s, update slot %0s, power-down exit %0s",
+             cfg.refresh.ref_en ? "yes" : "no", update_slot_len(cfg) != 0 ? "yes" : "no",
+             cfg.pwr.pd_en[rank] ? "yes" : "no");
+  endfunction
+
+  // The maintenance terms hold only while every complete bound of a rank
+  // stays within 8 W - max(U, T_slot(r)), so no request meets two slots of
+  // one kind
+  function automatic bit frame_condition(cfg_t cfg, output int worst, output int limit);
+    bit ok;
+    ok    = 1'b1;
+    worst = 0;
+    limit = 0;
+    if (!cfg.refresh.ref_en && update_slot_len(cfg) == 0) return 1'b1;
+    for (int p = 0; p < NumPorts; p++) begin
+      int rank_limit;
+      if (!cfg.port[p].enable || !cfg.port[p].hard) continue;
+      rank_limit = 8 * frame_window(cfg) -
+          max2(update_slot_len(cfg), refresh_slot_len(cfg, cfg.port[p].rank));
+      for (int k = 0; k < NumBoundClasses; k++) begin
+        int value;
+        value = int'(class_bound(cfg, p, bound_class_e'(k)));
+        if (value > worst) begin
+          worst = value;
+          limit = rank_limit;
+        end
+        if (value > rank_limit) ok = 1'b0;
+      end
+    end
+    return ok;
   endfunction
 
   function automatic void print_bound_table(cfg_t cfg);

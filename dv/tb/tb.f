@@ -6,4 +6,5 @@
 ../tests/vd_test_cfg_pkg.sv
 ../model/vd_scoreboard.sv
 ../model/vd_bound_monitor.sv
+../model/vd_maint_monitor.sv
 tb_top.sv

@@ -116,12 +116,45 @@ module tb_top;
       .pslverr_i(pslverr)
   );
 
+  dfi_in_t phy_dfi;
+
   vd_phy_model u_phy (
       .clk_i (clk),
       .rst_ni(phy_rst_n),
       .dfi_i (dfi_out),
-      .dfi_o (dfi_in)
+      .dfi_o (phy_dfi)
   );
+
+  // ---------------------------------------------------------------------------
+  // Controller update acknowledge
+  // ---------------------------------------------------------------------------
+  // The PHY model holds its acknowledge as long as the request, so a test can
+  // replace it by none or by a pulse of ctrlupd_ack_cycles.
+  typedef enum int {
+    CtrlupdAckModel,
+    CtrlupdAckNone,
+    CtrlupdAckPulse
+  } ctrlupd_ack_e;
+
+  ctrlupd_ack_e ctrlupd_ack_mode = CtrlupdAckModel;
+  int unsigned  ctrlupd_ack_cycles = 4;
+  int unsigned  ctrlupd_high = 0;
+  logic         ctrlupd_pulse = 1'b0;
+
+  always @(posedge clk) begin
+    ctrlupd_high <= dfi_out.ctrlupd_req ? ctrlupd_high + 1 : 0;
+    ctrlupd_pulse <= dfi_out.ctrlupd_req && ctrlupd_high >= 1
+        && ctrlupd_high < 1 + ctrlupd_ack_cycles;
+  end
+
+  always @* begin
+    dfi_in = phy_dfi;
+    case (ctrlupd_ack_mode)
+      CtrlupdAckNone:  dfi_in.ctrlupd_ack = 1'b0;
+      CtrlupdAckPulse: dfi_in.ctrlupd_ack = ctrlupd_pulse;
+      default:         ;
+    endcase
+  end
 
   // ===========================================================================
   // Checkers
@@ -140,10 +173,18 @@ module tb_top;
       .dfi_i  (dfi_out)
   );
 
+  vd_maint_monitor u_maint (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .dfi_i (dfi_out),
+      .phy_i (dfi_in)
+  );
+
   // ===========================================================================
   // Tests
   // ===========================================================================
   `include "vd_test_lib.svh"
   `include "vd_tests.svh"
+  `include "vd_maint_tests.svh"
 
 endmodule

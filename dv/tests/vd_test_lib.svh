@@ -169,9 +169,14 @@ task automatic program_cfg(cfg_t cfg);
 endtask
 
 // Commit, wait for its end and return the status code
+// Cycles between which the last commit made its configuration active
+longint unsigned commit_lo;
+longint unsigned commit_hi;
+
 task automatic commit(output commit_code_e code, input int unsigned max_reads = 2000);
   logic [31:0] status;
   logic [31:0] irq_status;
+  commit_lo = now_cycle;
   reg_write(RegCtrl, 32'(1) << CtrlCommit);
   for (int unsigned i = 0; i < max_reads; i++) begin
     reg_read(RegStatus, status);
@@ -179,6 +184,7 @@ task automatic commit(output commit_code_e code, input int unsigned max_reads = 
     test_check(status[7:4] == CommitBusy, $sformatf("STATUS %08h while a commit runs", status));
     if (i == max_reads - 1) test_fail("commit still busy");
   end
+  commit_hi = now_cycle;
   code = commit_code_e'(status[7:4]);
   reg_read(RegIrqStatus, irq_status);
   test_check(irq_status[IrqCommit], "IRQ_STATUS.COMMIT not set at the end of a commit");
@@ -187,12 +193,15 @@ endtask
 
 task automatic commit_expect(cfg_t cfg, commit_code_e want);
   commit_code_e code;
+  if (want == CommitOk) u_maint.expect_cfg(cfg);
   commit(code);
+  if (code != CommitOk) u_maint.cancel_cfg();
   test_check(code == want, $sformatf("commit returned code %0d, expected %0d", code, want));
   if (code == CommitOk) begin
     active_cfg = cfg;
     u_sb.model.set_cfg(cfg);
-    u_bound.arm(cfg);
+    u_bound.reconfigure(cfg);
+    u_maint.set_cfg(cfg, commit_lo, commit_hi);
   end
 endtask
 
@@ -204,6 +213,7 @@ task automatic skip_init();
     if (status[2]) break;
     if (i == 199) test_fail("STATUS.INIT_DONE never set after SKIP_INIT");
   end
+  u_maint.set_ready();
 endtask
 
 // ===========================================================================
@@ -409,12 +419,15 @@ task automatic finish_test();
   repeat (64) @(posedge clk);
   u_bound.finish();
   u_bound.print_table();
+  u_maint.finish(now_cycle);
+  u_maint.print_counts();
   sb_errors = u_sb.final_check() + check_dram_image() + check_bank_state();
-  total     = test_errors + sb_errors + u_bound.errors + dram_violations();
+  total     = test_errors + sb_errors + u_bound.errors + u_maint.errors + dram_violations();
 
   $display("");
-  $display("%s seed %0d: test %0d, scoreboard %0d, bound %0d, DRAM %0d errors", test_name, seed,
-           test_errors, sb_errors, u_bound.errors, dram_violations());
+  $display("%s seed %0d: test %0d, scoreboard %0d, bound %0d, maintenance %0d, DRAM %0d errors",
+           test_name, seed, test_errors, sb_errors, u_bound.errors, u_maint.errors,
+           dram_violations());
   if (total != 0) begin
     $error("%s failed with %0d errors", test_name, total);
     $display("TEST FAILED");

@@ -31,6 +31,14 @@ initial begin
     "reset_core":        test_reset_core();
     "reset_apb":         test_reset_apb();
     "random_timing":     test_random_timing();
+    "refresh_hard":      test_refresh_hard("h3s1");
+    "refresh_hard_h4":   test_refresh_hard("h4");
+    "refresh_random":    test_refresh_random();
+    "pd_exit_cas":       test_pd_exit_cas();
+    "self_refresh":      test_self_refresh();
+    "update_slot":       test_update_slot(1'b0);
+    "pd_slot":           test_update_slot(1'b1);
+    "init_table":        test_init_table();
     default:             test_fail($sformatf("unknown test %s", test_name));
   endcase
   finish_test();
@@ -836,8 +844,16 @@ task automatic test_commit_refused();
   bad = good;
   bad.pwr.pd_en[1] = 1'b1;
   bad.pwr.hard_bound[1] = 16'd100;
-  bad.pwr.hard_budget[1] = 16'd100 + 16'((bad.timing.cke + bad.timing.xp + 3) / 4) - 1;
+  bad.pwr.hard_budget[1] = 16'd100 + 16'(pd_exit_cycles(bad)) - 1;
   refuse("power-down exit over budget", bad, CommitPdBudget);
+
+  bad = good;
+  bad.pwr.pd_en[1] = 1'b1;
+  bad.pwr.lp_en = 1'b1;
+  bad.pwr.lp_wakeup_cycles = 8'd6;
+  bad.pwr.hard_bound[1] = 16'd100;
+  bad.pwr.hard_budget[1] = 16'd100 + 16'(pd_exit_cycles(bad)) - 1;
+  refuse("power-down and low-power wakeup over budget", bad, CommitPdBudget);
 
   bad = good;
   bad.port[1].bank_tbl = good.port[0].bank_tbl;
@@ -847,7 +863,7 @@ task automatic test_commit_refused();
   // Budget met exactly
   good.pwr.pd_en[1]       = 1'b1;
   good.pwr.hard_bound[1]  = 16'd100;
-  good.pwr.hard_budget[1] = 16'd100 + 16'((good.timing.cke + good.timing.xp + 3) / 4);
+  good.pwr.hard_budget[1] = 16'd100 + 16'(pd_exit_cycles(good));
   test_check(expected_commit(good) == CommitOk, "model refuses the good configuration");
   program_cfg(good);
   commit_expect(good, CommitOk);

@@ -1,0 +1,1117 @@
+// =============================================================================
+// vd_maint_monitor.sv : refresh, update slot and power rules at the DFI
+// =============================================================================
+
+module vd_maint_monitor
+  import vd_pkg::*;
+  import vd_dfi_pkg::*;
+  import vd_reg_pkg::*;
+  import vd_ref_pkg::*;
+(
+    input logic     clk_i,
+    input logic     rst_ni,
+    input dfi_out_t dfi_i,
+    input dfi_in_t  phy_i
+);
+
+  // ===========================================================================
+  // Types and state
+  // ===========================================================================
+  localparam int NumKinds = 16;
+  localparam int GrantCtrl = 0;
+  localparam int GrantPhyUpd = 1;
+  localparam int GrantPhyMstr = 2;
+  localparam int CtrlupdNoAck = 9;  // cycles of a controller update without acknowledge
+  localparam int GrantDrop = 3;  // request drop to grant fall, cycles
+  localparam int LpQuietReq = 8;  // first cycle low of the request to a command
+  localparam int LpQuietAck = 7;  // last acknowledge cycle to a command
+  localparam int MaxReport = 20;
+
+  typedef struct {
+    int              kind;
+    longint unsigned rise;
+    longint unsigned fall;          // first cycle low, 0 while high
+    bit              acked;         // controller update: acknowledge seen
+    int              drop;          // request or acknowledge drop to grant fall, -1 if none
+    bit              self_refresh;  // PHY master: state_sel asked for self-refresh
+  } grant_t;
+
+  typedef struct {
+    longint unsigned rise;
+    longint unsigned fall;
+  } span_t;
+
+  cfg_t            cfg;
+  cfg_t            next_cfg;  // commit in progress, either may be active
+  bit              next_valid = 1'b0;
+  bit              have_cfg = 1'b0;
+  bit              ready = 1'b0;  // DRAM initialised, maintenance may run
+  longint unsigned ready_cycle = 0;
+  longint unsigned cycle = 0;
+  int unsigned     errors = 0;
+
+  // Frame origin: window 0 of frame 0 begins in a cycle of [origin_lo, origin_hi]
+  bit              origin_known = 1'b0;
+  longint unsigned origin_lo;
+  longint unsigned origin_hi;
+
+  // DFI cycles of every command, per rank and kind
+  longint unsigned events                                                 [NumRanks] [NumKinds] [$];
+  longint unsigned ref_ncks                                               [NumRanks] [       $];
+  int unsigned     entry_overlaps = 0;
+  bit              ref_seen                                               [NumRanks];
+  bit              cke_q                                                  [NumRanks];
+  bit              in_sr                                                  [NumRanks];
+  bit              bank_open                                              [NumRanks] [NumBanks];
+  longint unsigned last_normal                                            [NumRanks];
+  bit              normal_seen                                            [NumRanks];
+  longint unsigned last_srx                                               [NumRanks];
+  bit              srx_seen                                               [NumRanks];
+  longint unsigned last_ref_cycle                                         [NumRanks];
+  span_t           sr_spans                                               [NumRanks] [       $];
+  longint unsigned sr_since                                               [NumRanks];
+  longint unsigned last_command;
+  bit              command_seen;
+  longint unsigned last_lowpower_entry;
+  bit              lowpower_entry_seen;
+
+  // Grants and PHY requests
+  grant_t          grants                                                 [       $];
+  int              open_grant                                             [       3];
+  logic            grant_q                                                [       3];
+  longint unsigned phyupd_low_since;
+  longint unsigned phymstr_low_since;
+  logic            phyupd_req_q;
+  logic            phymstr_req_q;
+  logic            phyupd_req_q2;
+  logic            phymstr_req_q2;
+  bit              ctrl_ack_seen;
+  bit              ctrl_ack_fell;
+  longint unsigned ctrl_ack_low_since;
+
+  span_t           mstr_req_spans                                         [       $];
+
+  // DFI low power
+  span_t           lp_spans                                               [       $];
+  logic            lp_req_q;
+  longint unsigned lp_fall;
+  bit              lp_fell = 1'b0;
+  longint unsigned lp_ack_last;
+  bit              lp_ack_seen = 1'b0;
+
+  // Counts for the tests
+  int unsigned     count                                                  [NumRanks] [NumKinds];
+
+  function automatic void fail(string msg);
+    errors++;
+    if (errors <= MaxReport) $error("maint monitor: cycle %0d: %s", cycle, msg);
+  endfunction
+
+  function automatic void clear();
+    foreach (events[r, k]) events[r][k].delete();
+    foreach (count[r, k]) count[r][k] = 0;
+    for (int r = 0; r < NumRanks; r++) begin
+      ref_seen[r]    = 1'b0;
+      cke_q[r]       = 1'b0;
+      in_sr[r]       = 1'b0;
+      normal_seen[r] = 1'b0;
+      srx_seen[r]    = 1'b0;
+      sr_spans[r].delete();
+      ref_ncks[r].delete();
+      for (int b = 0; b < NumBanks; b++) bank_open[r][b] = 1'b0;
+    end
+    grants.delete();
+    lp_spans.delete();
+    mstr_req_spans.delete();
+    foreach (open_grant[k]) open_grant[k] = -1;
+    foreach (grant_q[k]) grant_q[k] = 1'b0;
+    command_seen        = 1'b0;
+    lowpower_entry_seen = 1'b0;
+    phyupd_req_q        = 1'b0;
+    phymstr_req_q       = 1'b0;
+    phyupd_req_q2       = 1'b0;
+    phymstr_req_q2      = 1'b0;
+    phyupd_low_since    = 0;
+    phymstr_low_since   = 0;
+    ctrl_ack_seen       = 1'b0;
+    ctrl_ack_fell       = 1'b0;
+    lp_req_q            = 1'b0;
+    lp_fell             = 1'b0;
+    lp_ack_seen         = 1'b0;
+    have_cfg            = 1'b0;
+    ready               = 1'b0;
+    origin_known        = 1'b0;
+  endfunction
+
+  initial clear();
+
+  // ===========================================================================
+  // Test interface
+  // ===========================================================================
+  // A commit of this configuration starts. Until set_cfg, the rules of
+  // single commands accept the old and the new configuration.
+  function automatic void expect_cfg(cfg_t c);
+    next_cfg   = c;
+    next_valid = 1'b1;
+  endfunction
+
+  function automatic void cancel_cfg();
+    next_valid = 1'b0;
+  endfunction
+
+  // A rule of the active configuration holds in the old or in the new one
+  function automatic cfg_t other_cfg();
+    return next_valid ? next_cfg : cfg;
+  endfunction
+
+  // Configuration just made active by a commit that ran between two cycles.
+  // The first commit that gives the frame a window fixes its origin.
+  function automatic void set_cfg(cfg_t c, longint unsigned commit_lo, longint unsigned commit_hi);
+    int old_window;
+    old_window = have_cfg ? frame_window(cfg) : 0;
+    if (have_cfg && old_window != 0 && frame_window(c) != old_window) begin
+      fail("the checker keeps one window length per reset, and a commit changed it");
+    end
+    if (have_cfg && old_window != 0 && frame_window(
+            c
+        ) != 0 && (cfg.refresh.ref_en || c.refresh.ref_en || update_slot_len(
+            cfg
+        ) != 0 || update_slot_len(
+            c
+        ) != 0)) begin
+      bit same;
+      same = c.refresh.ref_en == cfg.refresh.ref_en && update_slot_len(c) == update_slot_len(cfg) &&
+          c.rank_hard == cfg.rank_hard;
+      for (int r = 0; r < NumRanks; r++) begin
+        if (refresh_slot_len(c, r) != refresh_slot_len(cfg, r)) same = 1'b0;
+      end
+      if (!same) fail("the checker keeps one slot layout per reset, and a commit changed it");
+    end
+    if (old_window == 0 && frame_window(c) != 0) begin
+      origin_known = 1'b1;
+      origin_lo    = commit_lo + 1 + longint'(frame_window(c));
+      origin_hi    = commit_hi + 1 + longint'(frame_window(c));
+    end
+    cfg        = c;
+    have_cfg   = 1'b1;
+    next_valid = 1'b0;
+  endfunction
+
+  // STATUS.INIT_DONE seen: refresh, update slot and power management run
+  function automatic void set_ready();
+    if (!ready) ready_cycle = cycle;
+    ready = 1'b1;
+  endfunction
+
+  function automatic int unsigned commands(int unsigned rank, cmd_e kind);
+    return count[rank][int'(kind)];
+  endfunction
+
+  // DFI cycle of the last command of a kind, or -1
+  function automatic longint last_of(int unsigned rank, cmd_e kind);
+    if (events[rank][int'(kind)].size() == 0) return -1;
+    return longint'(events[rank][int'(kind)][$]);
+  endfunction
+
+  // DFI cycle of the first command of a kind after a cycle, or -1
+  function automatic longint first_after(int unsigned rank, cmd_e kind, longint after);
+    int i;
+    i = lower_index(rank, int'(kind), after + 1);
+    if (i >= events[rank][int'(kind)].size()) return -1;
+    return longint'(events[rank][int'(kind)][i]);
+  endfunction
+
+  function automatic longint last_normal_of(int unsigned rank);
+    return normal_seen[rank] ? longint'(last_normal[rank]) : -1;
+  endfunction
+
+  // ===========================================================================
+  // DFI decode
+  // ===========================================================================
+  function automatic bit is_normal(cmd_e kind);
+    return kind inside {CmdAct, CmdPre, CmdRd, CmdWr};
+  endfunction
+
+  function automatic void record(int rank, cmd_e kind, int phase);
+    events[rank][int'(kind)].push_back(cycle);
+    count[rank][int'(kind)]++;
+    last_command = cycle;
+    command_seen = 1'b1;
+    if (is_normal(kind)) begin
+      last_normal[rank] = cycle;
+      normal_seen[rank] = 1'b1;
+    end
+    check_command(rank, kind, 4 * cycle + phase);
+  endfunction
+
+  function automatic cmd_e decode(dfi_cmd_t bus);
+    if (!bus.act_n) return CmdAct;
+    case (bus.address[16:14])
+      3'b000:  return CmdMrs;
+      3'b001:  return CmdRef;
+      3'b010:  return bus.address[10] ? CmdPrea : CmdPre;
+      3'b100:  return CmdWr;
+      3'b101:  return CmdRd;
+      3'b110:  return bus.address[10] ? CmdZqcl : CmdZqcs;
+      default: return CmdNop;
+    endcase
+  endfunction
+
+  function automatic void decode_phase(int phase, dfi_cmd_t bus);
+    cmd_e kind;
+    kind = decode(bus);
+    for (int r = 0; r < NumRanks; r++) begin
+      bit selected;
+      selected = !bus.cs_n[r];
+      if (cke_q[r] && !bus.cke[r]) begin
+        if (selected && kind == CmdRef) begin
+          record(r, CmdSre, phase);
+          selected = 1'b0;
+        end else begin
+          record(r, CmdPde, phase);
+        end
+      end else if (!cke_q[r] && bus.cke[r]) begin
+        record(r, in_sr[r] ? CmdSrx : CmdPdx, phase);
+      end
+      cke_q[r] = bus.cke[r];
+      if (selected && kind != CmdNop) record(r, kind, phase);
+      if (selected) begin
+        logic [3:0] bank;
+        bank = {bus.bg, bus.bank};
+        case (kind)
+          CmdAct: bank_open[r][bank] = 1'b1;
+          CmdPre: bank_open[r][bank] = 1'b0;
+          CmdPrea: for (int b = 0; b < NumBanks; b++) bank_open[r][b] = 1'b0;
+          CmdRd, CmdWr: if (bus.address[10]) bank_open[r][bank] = 1'b0;
+          default: ;
+        endcase
+      end
+    end
+  endfunction
+
+  // ===========================================================================
+  // Rules of single commands
+  // ===========================================================================
+  function automatic void check_command(int rank, cmd_e kind, longint unsigned nck);
+    cfg_t alt;
+    bit   soft_rank;
+    alt       = other_cfg();
+    soft_rank = have_cfg && (!cfg.rank_hard[rank] || !alt.rank_hard[rank]);
+    case (kind)
+      CmdPde: begin
+        longint unsigned idle;
+        idle = (alt.pwr.pd_idle < cfg.pwr.pd_idle) ? alt.pwr.pd_idle : cfg.pwr.pd_idle;
+        if (have_cfg && !cfg.pwr.pd_en[rank] && !alt.pwr.pd_en[rank]) begin
+          fail($sformatf("PDE of rank %0d with PD_EN clear", rank));
+        end
+        if (have_cfg && normal_seen[rank] && cycle < last_normal[rank] + idle + 4) begin
+          fail($sformatf(
+               "PDE of rank %0d %0d cycles after its last command, PD_IDLE is %0d",
+               rank,
+               cycle - last_normal[rank],
+               idle
+               ));
+        end
+        last_lowpower_entry = cycle;
+        lowpower_entry_seen = 1'b1;
+      end
+
+      CmdSre: begin
+        bit requested;
+        requested = phy_i.phymstr_req && phy_i.phymstr_state_sel;
+        if (soft_rank && (cfg.pwr.sr_req[rank] || cfg.pwr.sr_en[rank] || alt.pwr.sr_req[rank]
+                          || alt.pwr.sr_en[rank])) begin
+          requested = 1'b1;
+        end
+        if (!SelfRefresh) fail($sformatf("SRE of rank %0d in a build without self-refresh", rank));
+        else if (!requested) fail($sformatf("SRE of rank %0d that nothing asked for", rank));
+        if (srx_seen[rank] && (!ref_seen[rank] || last_ref_cycle[rank] < last_srx[rank])) begin
+          fail($sformatf("SRE of rank %0d with no REF since its self-refresh exit", rank));
+        end
+        in_sr[rank]         = 1'b1;
+        sr_since[rank]      = cycle;
+        last_lowpower_entry = cycle;
+        lowpower_entry_seen = 1'b1;
+      end
+
+      CmdSrx: begin
+        in_sr[rank]    = 1'b0;
+        last_srx[rank] = cycle;
+        srx_seen[rank] = 1'b1;
+        sr_spans[rank].push_back('{sr_since[rank], cycle});
+      end
+
+      CmdRef: begin
+        bit entry_possible;
+        entry_possible = soft_rank && (cfg.pwr.sr_req[rank] || cfg.pwr.sr_en[rank]
+                                  || alt.pwr.sr_req[rank] || alt.pwr.sr_en[rank]);
+        if (ready && have_cfg && !cfg.refresh.ref_en && !alt.refresh.ref_en && !entry_possible) begin
+          fail($sformatf("REF of rank %0d with REF_EN clear", rank));
+        end
+        ref_ncks[rank].push_back(nck);
+        ref_seen[rank]       = 1'b1;
+        last_ref_cycle[rank] = cycle;
+      end
+
+      default: ;
+    endcase
+  endfunction
+
+  // ===========================================================================
+  // Update grants and DFI low power, every cycle
+  // ===========================================================================
+  function automatic void check_grants(bit command_now, bit had_before, longint unsigned previous);
+    logic [2:0] high;
+    high = {dfi_i.phymstr_ack, dfi_i.phyupd_ack, dfi_i.ctrlupd_req};
+    if ($countones(high) > 1) fail($sformatf("%0d update grants high together", $countones(high)));
+    if (high != '0 && command_now) fail("command on the DFI while an update grant is high");
+
+    for (int k = 0; k < 3; k++) begin
+      if (high[k] && !grant_q[k]) begin
+        grant_t g;
+        g = '{
+            kind: k,
+            rise: cycle,
+            fall: 0,
+            acked: 1'b0,
+            drop: -1,
+            self_refresh: (k == GrantPhyMstr) && phy_i.phymstr_state_sel
+        };
+        if (had_before && previous + 3 > cycle) begin
+          fail($sformatf("update grant %0d rises %0d cycles after a command", k, cycle - previous));
+        end
+        if (k == GrantPhyUpd && !(phyupd_req_q && phyupd_req_q2)) begin
+          fail("phyupd_ack rises without a PHY update request");
+        end
+        if (k == GrantPhyMstr && !(phymstr_req_q && phymstr_req_q2)) begin
+          fail("phymstr_ack rises without a PHY master request");
+        end
+        if (k == GrantPhyMstr) check_ranks_closed(g.self_refresh);
+        if (k == GrantCtrl) begin
+          ctrl_ack_seen = 1'b0;
+          ctrl_ack_fell = 1'b0;
+        end
+        open_grant[k] = grants.size();
+        grants.push_back(g);
+      end
+      if (!high[k] && grant_q[k] && open_grant[k] >= 0) begin
+        grants[open_grant[k]].fall = cycle;
+        if (k == GrantPhyUpd && !phyupd_req_q)
+          grants[open_grant[k]].drop = int'(cycle - phyupd_low_since);
+        if (k == GrantPhyMstr && !phymstr_req_q) begin
+          grants[open_grant[k]].drop = int'(cycle - phymstr_low_since);
+        end
+        if (k == GrantCtrl && ctrl_ack_fell)
+          grants[open_grant[k]].drop = int'(cycle - ctrl_ack_low_since);
+        if (k == GrantCtrl) begin
+          grants[open_grant[k]].acked = ctrl_ack_seen;
+          if (!ctrl_ack_seen && cycle - grants[open_grant[k]].rise > CtrlupdNoAck) begin
+            fail($sformatf(
+                 "ctrlupd_req high %0d cycles without an acknowledge",
+                 cycle - grants[open_grant[k]].rise
+                 ));
+          end
+        end
+        open_grant[k] = -1;
+      end
+      grant_q[k] = high[k];
+    end
+
+    // Requests and acknowledges at the ports
+    if (!phy_i.phyupd_req && phyupd_req_q) phyupd_low_since = cycle;
+    if (!phy_i.phymstr_req && phymstr_req_q) begin
+      phymstr_low_since = cycle;
+      mstr_req_spans[$].fall = cycle;
+    end
+    if (phy_i.phymstr_req && !phymstr_req_q) mstr_req_spans.push_back('{cycle, 0});
+    if (dfi_i.phyupd_ack && !phy_i.phyupd_req && !phyupd_req_q
+        && cycle >= phyupd_low_since + GrantDrop && phyupd_low_since != 0) begin
+      fail("phyupd_ack held more than 3 cycles after the PHY dropped its request");
+    end
+    if (dfi_i.phymstr_ack && !phy_i.phymstr_req && !phymstr_req_q
+        && cycle >= phymstr_low_since + GrantDrop && phymstr_low_since != 0) begin
+      fail("phymstr_ack held more than 3 cycles after the PHY dropped its request");
+    end
+    phyupd_req_q2  = phyupd_req_q;
+    phymstr_req_q2 = phymstr_req_q;
+    phyupd_req_q   = phy_i.phyupd_req;
+    phymstr_req_q  = phy_i.phymstr_req;
+
+    if (dfi_i.ctrlupd_req) begin
+      if (phy_i.ctrlupd_ack) ctrl_ack_seen = 1'b1;
+      else if (ctrl_ack_seen && !ctrl_ack_fell) begin
+        ctrl_ack_fell      = 1'b1;
+        ctrl_ack_low_since = cycle;
+      end
+      if (ctrl_ack_fell && !phy_i.ctrlupd_ack && cycle >= ctrl_ack_low_since + GrantDrop) begin
+        fail("ctrlupd_req held more than 3 cycles after the acknowledge fell");
+      end
+      if (!ctrl_ack_seen && open_grant[GrantCtrl] >= 0
+          && cycle - grants[open_grant[GrantCtrl]].rise >= CtrlupdNoAck) begin
+        fail("ctrlupd_req high more than 9 cycles without an acknowledge");
+      end
+    end
+  endfunction
+
+  // Every row closed, and every rank in self-refresh when the PHY asked for it
+  function automatic void check_ranks_closed(bit self_refresh);
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (bank_open[r][b]) begin
+          fail($sformatf("phymstr_ack with rank %0d bank %0h open", r, b));
+          break;
+        end
+      end
+      if (self_refresh && !in_sr[r])
+        fail($sformatf("phymstr_ack with rank %0d out of self-refresh", r));
+    end
+  endfunction
+
+  function automatic void check_low_power(bit command_now);
+    bit all_low;
+    all_low = 1'b1;
+    for (int r = 0; r < NumRanks; r++) if (cke_q[r]) all_low = 1'b0;
+
+    if (dfi_i.lp_ctrl_req) begin
+      cfg_t alt;
+      alt = other_cfg();
+      if (have_cfg && !cfg.pwr.lp_en && !alt.pwr.lp_en)
+        fail("dfi_lp_ctrl_req high with LP_EN clear");
+      if (!all_low) fail("dfi_lp_ctrl_req high with cke high on a rank");
+      if (command_now) fail("command on the DFI while dfi_lp_ctrl_req is high");
+      if (have_cfg && dfi_i.lp_ctrl_wakeup != cfg.pwr.lp_wakeup
+          && dfi_i.lp_ctrl_wakeup != alt.pwr.lp_wakeup) begin
+        fail($sformatf(
+             "dfi_lp_ctrl_wakeup %0d, LP_WAKEUP is %0d", dfi_i.lp_ctrl_wakeup, cfg.pwr.lp_wakeup));
+      end
+      if (!lp_req_q) begin
+        if (have_cfg && lowpower_entry_seen && cycle < last_lowpower_entry + longint'(lp_delay(
+                cfg
+            ))) begin
+          fail($sformatf(
+               "dfi_lp_ctrl_req rises %0d cycles after the last PDE or SRE, D_lp is %0d",
+               cycle - last_lowpower_entry,
+               lp_delay(
+                   cfg
+               )
+               ));
+        end
+        lp_spans.push_back('{cycle, 0});
+      end
+    end else if (lp_req_q) begin
+      lp_fall = cycle;
+      lp_fell = 1'b1;
+      lp_spans[$].fall = cycle;
+    end
+    lp_req_q = dfi_i.lp_ctrl_req;
+
+    if (command_now && !dfi_i.lp_ctrl_req) begin
+      if (lp_fell && cycle < lp_fall + LpQuietReq) begin
+        fail($sformatf("command %0d cycles after dfi_lp_ctrl_req fell", cycle - lp_fall));
+      end
+      if (lp_ack_seen && cycle < lp_ack_last + LpQuietAck) begin
+        fail($sformatf("command %0d cycles after dfi_lp_ctrl_ack was last high", cycle - lp_ack_last
+             ));
+      end
+    end
+    if (phy_i.lp_ctrl_ack) begin
+      lp_ack_last = cycle;
+      lp_ack_seen = 1'b1;
+      if (command_now) fail("command on the DFI while dfi_lp_ctrl_ack is high");
+    end
+  endfunction
+
+  // ===========================================================================
+  // Per cycle
+  // ===========================================================================
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear();
+    end else begin
+      bit              had_before;
+      longint unsigned previous;
+      bit              command_now;
+      had_before = command_seen;
+      previous   = last_command;
+      for (int p = 0; p < NumPhases; p++) begin
+        if ($isunknown(dfi_i.cmd[p].cs_n) || $isunknown(dfi_i.cmd[p].cke)) continue;
+        decode_phase(p, dfi_i.cmd[p]);
+      end
+      command_now = command_seen && last_command == cycle;
+      check_grants(command_now, had_before, previous);
+      check_low_power(command_now);
+    end
+  end
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // ===========================================================================
+  // Frame rules, for one assumed origin
+  // ===========================================================================
+  // First index of events[rank][kind] at or after a cycle
+  function automatic int lower_index(int rank, int kind, longint at);
+    int lo;
+    int hi;
+    lo = 0;
+    hi = events[rank][kind].size();
+    while (lo < hi) begin
+      int mid;
+      mid = (lo + hi) / 2;
+      if (longint'(events[rank][kind][mid]) < at) lo = mid + 1;
+      else hi = mid;
+    end
+    return lo;
+  endfunction
+
+  // Commands of one rank and kind in cycles [lo, hi]
+  function automatic int count_in(int rank, cmd_e kind, longint lo, longint hi);
+    if (hi < lo) return 0;
+    return lower_index(rank, int'(kind), hi + 1) - lower_index(rank, int'(kind), lo);
+  endfunction
+
+  // First such command, or -1
+  function automatic longint first_in(int rank, cmd_e kind, longint lo, longint hi);
+    int i;
+    if (hi < lo) return -1;
+    i = lower_index(rank, int'(kind), lo);
+    if (i < events[rank][int'(kind)].size() && longint'(events[rank][int'(kind)][i]) <= hi) begin
+      return longint'(events[rank][int'(kind)][i]);
+    end
+    return -1;
+  endfunction
+
+  function automatic int normal_in(int rank, longint lo, longint hi);
+    return count_in(rank, CmdAct, lo, hi) + count_in(rank, CmdPre, lo, hi) +
+        count_in(rank, CmdRd, lo, hi) + count_in(rank, CmdWr, lo, hi);
+  endfunction
+
+  function automatic bit in_self_refresh_during(int rank, longint lo, longint hi);
+    foreach (sr_spans[rank][i]) begin
+      if (longint'(sr_spans[rank][i].rise) <= hi && longint'(sr_spans[rank][i].fall) >= lo)
+        return 1'b1;
+    end
+    if (in_sr[rank] && longint'(sr_since[rank]) <= hi) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit self_refresh_at(int rank, longint at);
+    foreach (sr_spans[rank][i]) begin
+      if (longint'(sr_spans[rank][i].rise) <= at && longint'(sr_spans[rank][i].fall) > at)
+        return 1'b1;
+    end
+    return in_sr[rank] && longint'(sr_since[rank]) <= at;
+  endfunction
+
+  // Maintenance and normal commands of a rank in a range, for a failure
+  function automatic string commands_in(int rank, longint lo, longint hi);
+    string text;
+    cmd_e  kinds[10];
+    text  = "";
+    kinds = '{CmdAct, CmdPre, CmdPrea, CmdRd, CmdWr, CmdRef, CmdZqcs, CmdPde, CmdPdx, CmdSre};
+    foreach (kinds[k]) begin
+      for (
+          int i = lower_index(rank, int'(kinds[k]), lo);
+          i < events[rank][int'(kinds[k])].size() && longint'(events[rank][int'(kinds[k])][i]) <= hi;
+          i++
+      ) begin
+        text = {text, $sformatf(" %s@%0d", kinds[k].name(), events[rank][int'(kinds[k])][i])};
+      end
+    end
+    return text;
+  endfunction
+
+  // dfi_phymstr_req high at the port in a cycle
+  function automatic bit master_asked(longint at);
+    foreach (mstr_req_spans[i]) begin
+      if (longint'(mstr_req_spans[i].rise) <= at
+          && (mstr_req_spans[i].fall == 0 || longint'(mstr_req_spans[i].fall) > at)) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  // Position of a cycle within its frame, for window-relative checks
+  function automatic longint frame_pos(longint at, longint origin, longint frame);
+    longint d;
+    d = at - origin;
+    d = d % frame;
+    if (d < 0) d += frame;
+    return d;
+  endfunction
+
+  // Violations of the frame rules with window 0 of frame 0 at origin. Only
+  // windows that begin after from and end before upto are checked.
+  function automatic int frame_violations(longint origin, longint from, longint upto, bit verbose);
+    int     bad;
+    longint window;
+    longint frame;
+    longint slot        [NumRanks];
+    longint update;
+    longint drain;
+    longint first_frame;
+    longint last_frame;
+    int     zq_gap      [NumRanks];
+    bit     zq_phase    [NumRanks];
+    string  where;
+
+    bad    = 0;
+    window = frame_window(cfg);
+    frame  = 8 * window;
+    update = update_slot_len(cfg);
+    drain  = update_drain(cfg);
+    for (int r = 0; r < NumRanks; r++) begin
+      slot[r]     = refresh_slot_len(cfg, r);
+      zq_gap[r]   = 0;
+      zq_phase[r] = 1'b0;
+    end
+    first_frame = (from - origin) / frame - 1;
+    last_frame  = (upto - origin) / frame + 1;
+
+    for (longint f = first_frame; f <= last_frame; f++) begin
+      for (int n = 0; n < 8; n++) begin
+        longint w;
+        w = origin + f * frame + n * window;
+        if (w < from) continue;
+
+        // Refresh slot of a hard rank
+        if (n % 2 == 0 && cfg.refresh.ref_en && cfg.rank_hard[n/2]) begin
+          int     k;
+          longint lo;
+          longint hi;
+          longint ref_at;
+          longint prea_at;
+          longint zq_at;
+          int     refs;
+          k  = n / 2;
+          lo = w + 4;
+          hi = w + slot[k] + 3;
+          if (hi < upto) begin
+            where = $sformatf("rank %0d slot of cycles %0d to %0d", k, lo, hi);
+            refs = count_in(k, CmdRef, lo, hi);
+            ref_at = first_in(k, CmdRef, lo, hi);
+            prea_at = first_in(k, CmdPrea, lo, hi);
+            zq_at = first_in(k, CmdZqcs, lo, hi);
+            if (refs != 1) begin
+              bad++;
+              if (verbose) fail($sformatf("%s holds %0d REF", where, refs));
+            end
+            if (prea_at < 0 || (ref_at >= 0 && prea_at > ref_at)) begin
+              bad++;
+              if (verbose) fail($sformatf("%s has no PREA before its REF", where));
+            end
+            if (normal_in(k, lo, hi) != 0) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s holds %0d normal commands:%s",
+                     where,
+                     normal_in(
+                         k, lo, hi
+                     ),
+                     commands_in(
+                         k, lo, hi
+                     )
+                     ));
+            end
+            if (count_in(k, CmdPde, lo, hi) != 0) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s holds a PDE, commands from cycle %0d:%s",
+                     where,
+                     w - 40,
+                     commands_in(
+                         k, w - 40, hi
+                     )
+                     ));
+            end
+            if (count_in(k, CmdZqcs, lo, hi) > 1 || (zq_at >= 0 && zq_at < ref_at)) begin
+              bad++;
+              if (verbose) fail($sformatf("%s: ZQCS not once after the REF", where));
+            end
+
+            // ZQCS every ZQ_INTERVAL-th slot once the pattern has started
+            if (cfg.refresh.zq_en) begin
+              int interval;
+              interval = (cfg.refresh.zq_interval == 0) ? 1 : int'(cfg.refresh.zq_interval);
+              zq_gap[k]++;
+              if (zq_at >= 0) begin
+                if (zq_phase[k] && zq_gap[k] != interval) begin
+                  bad++;
+                  if (verbose)
+                    fail($sformatf(
+                         "%s: ZQCS %0d slots after the last, interval %0d",
+                         where,
+                         zq_gap[k],
+                         interval
+                         ));
+                end
+                zq_phase[k] = 1'b1;
+                zq_gap[k]   = 0;
+              end else if (zq_gap[k] >= interval && (zq_phase[k] || zq_gap[k] > interval)) begin
+                bad++;
+                if (verbose)
+                  fail($sformatf(
+                       "%s: no ZQCS for %0d slots, interval %0d", where, zq_gap[k], interval));
+                zq_gap[k] = 0;
+              end
+            end else if (zq_at >= 0) begin
+              bad++;
+              if (verbose) fail($sformatf("%s: ZQCS with ZQ_EN clear", where));
+            end
+          end
+        end
+
+        // Update slot
+        if (n == 1 && update != 0 && w + update + 4 < upto) begin
+          int     served;
+          int     order;
+          longint hold_end;
+          longint mstr_rise;
+          longint mstr_fall;
+          bit     mstr_sr;
+          served    = 0;
+          order     = 3;  // PHY master, PHY update, controller update
+          hold_end  = w + update + 3;
+          mstr_rise = -1;
+          mstr_fall = -1;
+          mstr_sr   = 1'b0;
+          where     = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
+          foreach (grants[i]) begin
+            longint rise;
+            longint fall;
+            rise = longint'(grants[i].rise);
+            fall = (grants[i].fall == 0) ? upto : longint'(grants[i].fall);
+            if (rise < w || rise > w + update) continue;
+            served++;
+            if (rise < w + drain + 3 || fall > w + update) begin
+              bad++;
+              if (verbose)
+                fail(
+                    $sformatf(
+                    "%s: grant %0d high in cycles %0d to %0d", where, grants[i].kind, rise, fall - 1
+                    ));
+            end
+            if (grants[i].kind >= order) begin
+              bad++;
+              if (verbose) fail($sformatf("%s: grant %0d out of order", where, grants[i].kind));
+            end
+            order = grants[i].kind;
+            if (fall < w + update && (grants[i].kind != GrantCtrl || grants[i].acked)
+                && grants[i].drop != GrantDrop) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: grant %0d falls %0d cycles after its request or acknowledge",
+                     where,
+                     grants[i].kind,
+                     grants[i].drop
+                     ));
+            end
+            if (grants[i].kind == GrantCtrl) begin
+              if (fall < w + update) hold_end = fall + 4;
+              if (!grants[i].acked && fall - rise != CtrlupdNoAck && fall != w + update) begin
+                bad++;
+                if (verbose)
+                  fail($sformatf(
+                       "%s: unacknowledged ctrlupd_req high %0d cycles", where, fall - rise));
+              end
+            end
+            if (grants[i].kind == GrantPhyMstr) begin
+              mstr_rise = rise;
+              mstr_fall = fall;
+              mstr_sr   = grants[i].self_refresh;
+            end
+            if (mstr_sr && grants[i].kind != GrantPhyMstr) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: grant %0d after a self-refresh PHY master", where, grants[i].kind));
+            end
+          end
+          if (served == 0) begin
+            bad++;
+            if (verbose) fail($sformatf("%s granted nothing", where));
+          end
+          for (int r = 0; r < NumRanks; r++) begin
+            if (normal_in(r, w + 4, hold_end) != 0) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: rank %0d has %0d normal commands up to cycle %0d",
+                     where,
+                     r,
+                     normal_in(
+                         r, w + 4, hold_end
+                     ),
+                     hold_end
+                     ));
+            end
+            if (count_in(r, CmdPde, w + 4, hold_end) != 0) begin
+              bad++;
+              if (verbose) fail($sformatf("%s: PDE of rank %0d", where, r));
+            end
+            if (!master_asked(w - 1) && count_in(r, CmdPdx, w + 4, hold_end) != 0) begin
+              bad++;
+              if (verbose) fail($sformatf("%s: PDX of rank %0d without a PHY master", where, r));
+            end
+          end
+          foreach (lp_spans[i]) begin
+            longint lp_fall_at;
+            lp_fall_at = (lp_spans[i].fall == 0) ? upto : longint'(lp_spans[i].fall);
+            if (longint'(lp_spans[i].rise) <= w + update && lp_fall_at > w + 4) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: dfi_lp_ctrl_req high in cycles %0d to %0d",
+                     where,
+                     lp_spans[i].rise,
+                     lp_fall_at - 1
+                     ));
+            end
+          end
+
+          // PHY master: PREA to every rank first, and in self-refresh SRE
+          // before and SRX after the grant, with tXS inside the slot
+          if (mstr_rise >= 0) begin
+            for (int r = 0; r < NumRanks; r++) begin
+              if (self_refresh_at(r, w)) continue;
+              if (count_in(r, CmdPrea, w + 4, mstr_rise - 3) == 0) begin
+                bad++;
+                if (verbose)
+                  fail($sformatf("%s: no PREA of rank %0d before phymstr_ack", where, r));
+              end
+              if (mstr_sr && count_in(r, CmdSre, w + 4, mstr_rise - 3) == 0) begin
+                bad++;
+                if (verbose) fail($sformatf("%s: no SRE of rank %0d before phymstr_ack", where, r));
+              end
+              if (mstr_sr && count_in(r, CmdSrx, mstr_fall, w + update + 3) == 0) begin
+                bad++;
+                if (verbose) fail($sformatf("%s: no SRX of rank %0d after phymstr_ack", where, r));
+              end
+            end
+            if (mstr_sr && mstr_fall > w + update - update_sr_exit(cfg)) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: phymstr_ack falls in cycle %0d, after cycle %0d",
+                     where,
+                     mstr_fall,
+                     w + update - update_sr_exit(
+                         cfg
+                     )
+                     ));
+            end
+          end
+        end
+      end
+    end
+
+    // Every REF inside a slot of its rank, at most one per window. A soft
+    // rank's REF just previous its SRE belongs to the self-refresh entry.
+    for (int r = 0; r < NumRanks; r++) begin
+      longint last_window;
+      last_window = -1;
+      for (int i = 0; i < events[r][int'(CmdRef)].size(); i++) begin
+        longint at;
+        longint pos;
+        longint n;
+        longint offset;
+        bit     allowed;
+        at = longint'(events[r][int'(CmdRef)][i]);
+        if (at < from || at >= upto) continue;
+        if (entry_ref(r, ref_ncks[r][i])) continue;
+        pos    = frame_pos(at, origin, frame);
+        n      = pos / window;
+        offset = pos - n * window;
+        if (cfg.rank_hard[r]) allowed = (n == 2 * r);
+        else allowed = (n % 2 == 1 && n != 1) || (n % 2 == 0 && !cfg.rank_hard[n/2]);
+        if (!cfg.refresh.ref_en || offset < 4 || offset > slot[r] + 3) allowed = 1'b0;
+        if (!allowed) begin
+          bad++;
+          if (verbose)
+            fail($sformatf("REF of rank %0d in cycle %0d, window %0d offset %0d", r, at, n, offset
+                 ));
+        end
+        if (at - offset == last_window) begin
+          bad++;
+          if (verbose) fail($sformatf("second REF of rank %0d in the window of cycle %0d", r, at));
+        end
+        last_window = at - offset;
+      end
+    end
+
+    // A soft rank out of self-refresh takes at least one REF per frame
+    if (cfg.refresh.ref_en) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (cfg.rank_hard[r]) continue;
+        for (longint f = first_frame; f <= last_frame; f++) begin
+          longint lo;
+          longint hi;
+          lo = origin + f * frame;
+          hi = lo + frame - 1;
+          if (lo < from || hi + 4 >= upto || in_self_refresh_during(r, lo - window, hi + 4))
+            continue;
+          if (count_in(r, CmdRef, lo, hi + 3) == 0) begin
+            bad++;
+            if (verbose)
+              fail($sformatf("soft rank %0d has no REF in the frame of cycles %0d to %0d", r, lo, hi
+                   ));
+          end
+        end
+      end
+    end
+
+    // Grants only inside update slots
+    foreach (grants[i]) begin
+      longint rise;
+      longint pos;
+      rise = longint'(grants[i].rise);
+      if (rise < from || rise >= upto) continue;
+      pos = frame_pos(rise, origin, frame);
+      if (update == 0 || pos < window + drain + 3 || pos > window + update - 1) begin
+        bad++;
+        if (verbose)
+          fail($sformatf(
+               "grant %0d rises in cycle %0d, frame position %0d", grants[i].kind, rise, pos));
+      end
+    end
+    return bad;
+  endfunction
+
+  // ===========================================================================
+  // Frame check over every origin the commit allows
+  // ===========================================================================
+  // Origins with no violation, from the first maintenance cycle to upto
+  function automatic void feasible_origins(longint upto, output longint lo, output longint hi,
+                                           output int best, output longint best_origin);
+    longint from;
+    lo          = -1;
+    hi          = -1;
+    best        = -1;
+    best_origin = -1;
+    if (!origin_known || !ready) return;
+    from = longint'(ready_cycle);
+    for (longint o = longint'(origin_lo); o <= longint'(origin_hi); o++) begin
+      int bad;
+      bad = frame_violations(o, from, upto, 1'b0);
+      if (best < 0 || bad < best) begin
+        best        = bad;
+        best_origin = o;
+      end
+      if (bad == 0) begin
+        if (lo < 0) lo = o;
+        hi = o;
+      end
+    end
+  endfunction
+
+  // A soft rank's REF shortly before its SRE belongs to the self-refresh entry
+  function automatic bit entry_ref(int rank, longint unsigned nck);
+    longint at;
+    at = longint'(nck / 4);
+    return have_cfg && !cfg.rank_hard[rank] && count_in(
+        rank, CmdSre, at, at + ceil4(cfg.timing.rfc) + 32
+    ) != 0;
+  endfunction
+
+  // No two ranks refresh together. The REF of a self-refresh entry is not
+  // placed in a window, so an overlap with it is counted apart.
+  function automatic void check_ref_overlap();
+    if (!have_cfg) return;
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int q = r + 1; q < NumRanks; q++) begin
+        foreach (ref_ncks[r][i]) begin
+          foreach (ref_ncks[q][j]) begin
+            longint unsigned a;
+            longint unsigned b;
+            a = ref_ncks[r][i];
+            b = ref_ncks[q][j];
+            if ((a <= b && b < a + cfg.timing.rfc) || (b <= a && a < b + cfg.timing.rfc)) begin
+              if (entry_ref(r, a) || entry_ref(q, b)) begin
+                entry_overlaps++;
+                $display(
+                    "maint monitor: REF of rank %0d at nCK %0d and of rank %0d at nCK %0d overlap, one is a self-refresh entry",
+                    r, a, q, b);
+              end else begin
+                fail($sformatf(
+                     "REF of rank %0d at nCK %0d and of rank %0d at nCK %0d are less than tRFC apart",
+                     r,
+                     a,
+                     q,
+                     b
+                     ));
+              end
+            end
+          end
+        end
+      end
+    end
+  endfunction
+
+  // Close the run: fail when no origin fits every frame rule
+  function automatic void finish(longint upto);
+    longint lo;
+    longint hi;
+    int     best;
+    longint best_origin;
+    check_ref_overlap();
+    if (!origin_known || !ready || !have_cfg) return;
+    if (!cfg.refresh.ref_en && update_slot_len(cfg) == 0) return;
+    feasible_origins(upto, lo, hi, best, best_origin);
+    if (lo < 0) begin
+      fail($sformatf(
+           "no frame origin in cycles %0d to %0d fits the refresh and update rules, the best has %0d violations:",
+           origin_lo,
+           origin_hi,
+           best
+           ));
+      void'(frame_violations(best_origin, longint'(ready_cycle), upto, 1'b1));
+    end else begin
+      $display("maint monitor: frame origin in cycles %0d to %0d fits every rule", lo, hi);
+    end
+  endfunction
+
+  function automatic void print_counts();
+    $display("");
+    $display("Maintenance commands per rank");
+    $display("rank   REF  PREA  ZQCS   PDE   PDX   SRE   SRX");
+    for (int r = 0; r < NumRanks; r++) begin
+      $display("%4d  %4d  %4d  %4d  %4d  %4d  %4d  %4d", r, count[r][int'(CmdRef)],
+               count[r][int'(CmdPrea)], count[r][int'(CmdZqcs)], count[r][int'(CmdPde)],
+               count[r][int'(CmdPdx)], count[r][int'(CmdSre)], count[r][int'(CmdSrx)]);
+    end
+    $display("");
+    $display(
+        "Update grants: kind, count, cycles high (fewest, most), falls after a drop, without acknowledge");
+    for (int k = 2; k >= 0; k--) begin
+      int     n;
+      int     dropped;
+      int     bare;
+      longint low;
+      longint high;
+      n       = 0;
+      dropped = 0;
+      bare    = 0;
+      low     = -1;
+      high    = -1;
+      foreach (grants[i]) begin
+        longint length;
+        if (grants[i].kind != k || grants[i].fall == 0) continue;
+        length = longint'(grants[i].fall - grants[i].rise);
+        n++;
+        if (low < 0 || length < low) low = length;
+        if (length > high) high = length;
+        if (grants[i].drop >= 0) dropped++;
+        if (k == GrantCtrl && !grants[i].acked) bare++;
+      end
+      $display("%-16s %4d  %4d %4d  %4d  %4d",
+               k == GrantPhyMstr ? "phymstr_ack" : k == GrantPhyUpd ? "phyupd_ack" : "ctrlupd_req",
+               n, low, high, dropped, bare);
+    end
+    $display("low-power requests %0d, REF overlaps with a self-refresh entry %0d", lp_spans.size(),
+             entry_overlaps);
+  endfunction
+
+endmodule
