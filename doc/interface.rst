@@ -680,6 +680,31 @@ address or resource, or states that the order is free.
        data path ends with SLVERR. Reads decided after the recovery are
        normal (section 9.6).
 
+6.1 Model-checked rules
+-----------------------
+
+The soft-rank rules of this section were model-checked in Murphi
+(``make model``) before the soft scheduler was written. The message model has
+two soft ports, each with two transactions on one AXI ID, on one line cut to
+two bytes, with reads, full writes and partial writes whose RMW read may be
+uncorrectable. It checks that every read returns, byte by byte, the last
+write that reached the pool before it and was not withdrawn, that a withdrawn
+write leaves no trace, and that responses of one ID leave in order. It covers
+894,597 states. The pool model runs the pool one cycle per step with three
+entries and two lines: insertion with the dependency vector, two candidates
+registered from the pool as it stood at the start of the cycle, one CAS per
+cycle, the RMW read, its data and the write. An age matrix kept apart from the
+dependency vectors checks that no CAS overtakes an older access to its line and
+that no access enters another entry's RMW. It covers 30,487 states.
+
+Neither model found an error in the rules as stated. Two rules came out of
+writing them and are part of the specification: a candidate whose entry issued
+in the previous cycle is dropped and the second candidate stands in (without
+it the pool model issues a freed entry), and a candidate is never taken from
+an entry that was free at the start of the cycle in which the candidates were
+registered. Both apply to the soft scheduler, which is not in this release;
+its planned test is ``soft_back_to_back``.
+
 7 Error cases
 =============
 
