@@ -52,7 +52,7 @@ covers it.
      - Every source registers its best two candidates, drops the one that
        issued and lets the second stand in.
      - unit_arb (two requestors of one rank back to back). Soft part not
-       built in this release. Planned test: soft_b2b, target4_stream
+       built in this release. Planned tests: soft_back_to_back, target4_stream
    * - 5
      - The decision loop with bypass maximum, window compare, arbitration,
        phase placement and timing update needs about 2.95 ns against 2.5 ns.
@@ -109,8 +109,8 @@ covers it.
        which is at most tREFI long, whatever the rank roles, refresh credits
        and power states. The init player hands over to training before
        traffic starts.
-     - Built in vd_ref and vd_init. unit_ref, unit_init. Planned tests:
-       phymstr_open_rows, init_table
+     - Built in vd_ref and vd_init. unit_ref, unit_init, update_slot,
+       init_table
    * - 11
      - A hard refresh window with two scrub lines, one corrected. The window
        grows by about 150 nCK with other ranks' traffic and a held hard
@@ -120,7 +120,7 @@ covers it.
        timing set with the worst level 2 wait, and holds the rank for
        exactly that time. The scrubber is not built, so the slot holds no
        scrub line and the commit does not check ScrubFit.
-     - Slot built in vd_ref. unit_ref. Planned test: refresh_hard. Scrub
+     - Slot built in vd_ref. unit_ref. refresh_hard, refresh_random. Scrub
        part not built.
    * - 12
      - A hard read arrives just after power-down entry and waits tCKE, then
@@ -132,13 +132,13 @@ covers it.
        term against the budget.
      - Built in vd_pwr, with the term in the bound. The commit check still
        adds only ceil((tCKE + tXP) / 4) plus LP_WAKEUP_CYCLES, which is
-       less than the term. unit_pwr. Planned test: pd_exit_cas
+       less than the term. unit_pwr. pd_exit_cas
    * - 13
      - A short idle timer drops CKE during write recovery because tRDPDEN and
        tWRPDEN are not tracked.
      - medium
      - Both are tracked in vd_timing and checked by the device model.
-     - Built in vd_timing and vd_pwr. unit_pwr. Planned test: pd_exit_cas
+     - Built in vd_timing and vd_pwr. unit_pwr. pd_exit_cas
 
 2 Second review
 ===============
@@ -165,7 +165,7 @@ state of each fix.
      - Built in vd_timing. Self-refresh is entered by soft ranks and by a
        PHY master request that asks for it.
      - unit_arb, with self-refresh entry and exit driven as maintenance
-       commands, unit_pwr. Planned test: phymstr_open_rows
+       commands, unit_pwr, self_refresh, update_slot
    * - 2
      - The PHY master is granted while rows are open, and the rows are still
        counted as open afterwards.
@@ -174,7 +174,7 @@ state of each fix.
        for it, before the acknowledge, and every row is marked closed. The
        slot and the bound include entry, exit and re-activation.
      - Built in vd_ref, with the update term of the bound
-     - unit_ref. Planned test: phymstr_open_rows
+     - unit_ref. update_slot
    * - 3
      - Round-robin with a waiting rank keeping its turn leaves all ranks in
        the same write or read phase, so their write-to-read waits line up and
@@ -201,4 +201,4 @@ state of each fix.
      - The refresh term is one slot plus a complete ACT to data worst case
        with all interference, added to the full wait before the slot.
      - Built in vd_ref, with the refresh term of the bound
-     - unit_ref. Planned test: refresh_hard
+     - unit_ref. refresh_hard, refresh_random
