@@ -84,8 +84,12 @@ The table lists the parts of the specification that this release lacks.
        ScrubFit commit check is absent.
    * - Coverage and formal in CI
      - Not yet in CI, because the soft scheduler does not run at the top
-       level. The SymbiYosys setup in ``formal/`` has not been run to a
-       result for this release, so no property is claimed as proved.
+       level. The SymbiYosys setup in ``formal/`` was run by hand: command
+       legality, data-bus order and gap, one command per phase, no PRE/ACT
+       to the CAS bank, FCFS order and backlogged bursts within tRTR hold to
+       depth 24 with four hard ranks of two requestors and 3-bit counters,
+       legality and FCFS to depth 18 with a soft rank. The wait bound of an
+       active hard CAS is not proved; it is checked only in simulation.
 
 1.4 Weaknesses found by review
 ------------------------------
@@ -142,3 +146,11 @@ and are not waived.
      - The controller-update timeout never counts. The PHY models always
        acknowledge a controller update, so the timeout path is not
        exercised.
+   * - M29 (vd_arb)
+     - The rank in turn no longer issues on its own turn when it can issue
+       but not follow within tRTR. Other ranks then fill the bus and every
+       check still passes, so no test shows the lost turn.
+   * - M31 (vd_arb)
+     - The turn bookkeeping for a CAS served in turn is inverted. The
+       arbiter stays legal and ordered, and no test measures the turn
+       order closely enough to show it.

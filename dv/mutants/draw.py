@@ -113,7 +113,7 @@ def main():
 
     with TABLE.open("w", newline="") as handle:
         writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "old", "new", "test"],
-                                delimiter="\t")
+                                delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)
     print(f"{len(rows)} rows in {TABLE.name}")

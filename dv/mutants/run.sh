@@ -61,7 +61,7 @@ PY
 export -f run_row
 export work root
 
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line old new test; do
+tail -n +2 "$table" | tr -d '\r' | while IFS=$'\t' read -r id file line old new test; do
   if (($# == 0)) || [[ " $* " == *" $id "* ]]; then
     printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$old" "$new" "$test"
   fi
