@@ -138,6 +138,10 @@ and are not waived.
    * - M01 (vd_pwr_rank)
      - The self-refresh idle counter never counts. No test enters
        self-refresh through SR_IDLE.
+   * - M02 (vd_csr_commit)
+     - The overlap check scans fewer port pairs. The refusal cases of
+       ``commit_refused`` and ``unit_csr`` place their overlaps on pairs the
+       reduced scan still reaches.
    * - M08 (vd_axi_port)
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
