@@ -117,6 +117,26 @@ The table lists faults found by reading the design that no test shows yet.
      - Refresh and commit requests reach a rank whose CKE the table never
        raised, and a commit then hangs. The specification requires a CKE
        entry for every rank.
+   * - Self-refresh entry REF of a soft rank
+     - The REF that precedes SRE is not placed in the rank's refresh window,
+       so it can fall within tRFC of another rank's slot REF (359 nCK apart
+       in ``self_refresh`` seed 1, tRFC 560). The requirement says no two
+       ranks refresh together. The maintenance monitor counts these overlaps
+       instead of failing.
+   * - Complete-bound table for writes
+     - Section 12.6 of the specification lists open and close writes without
+       the self-refresh PHY-master term X_sr (883 and 918 cycles), while its
+       text adds X_sr to every type. The model and ``make bound`` follow the
+       text (995 and 1030).
+   * - Top-level testbench under Verilator
+     - The full Verilator build of the top-level testbench did not finish
+       compiling (the PHY model's main block becomes one very large C++
+       file), so no top-level test has run under Verilator and line and
+       branch coverage is not measured.
+   * - AXI bus-functional model warning
+     - The 4 KB crossing warning measures an unaligned INCR burst from its
+       unaligned start address and can warn on a legal burst. It is a
+       warning only and changes no check.
    * - Latency bound
      - The bound is safe but large (134 cycles for an open read without
        maintenance, 1002 with refresh and the update slot, ``make bound``).
