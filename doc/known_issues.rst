@@ -77,8 +77,9 @@ The table lists the parts of the specification that this release lacks.
    * - Feature
      - Status
    * - Soft-rank scheduler
-     - Not in this release. A line from a soft port is never accepted, so
-       traffic to a soft port stalls.
+     - Built with its own bench (``unit_soft``, in CI) but not connected in
+       vd_ddrc. A line from a soft port is never accepted, so traffic to a
+       soft port stalls.
    * - Patrol scrubber
      - Not built. The refresh slot is sized for no scrub lines and the
        ScrubFit commit check is absent.

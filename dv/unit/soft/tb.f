@@ -1,0 +1,8 @@
++incdir+../../..
++incdir+../../../rtl/include
+../../../rtl/pkg/vd_pkg.sv
+../../../rtl/pkg/vd_reg_pkg.sv
+-F ../../../rtl/units/vd_soft.f
+-F ../../../rtl/units/vd_timing.f
+-F ../../../rtl/units/vd_arb.f
+tb_soft.sv

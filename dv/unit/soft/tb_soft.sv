@@ -1,0 +1,973 @@
+// =============================================================================
+// tb_soft.sv : unit testbench of the soft scheduler
+// =============================================================================
+
+`timescale 1ns / 1ps
+
+module tb_soft;
+
+  import vd_pkg::*;
+
+  `include "tim/ddr4_3200.svh"
+  `include "map/h3s1.svh"
+
+  // ===========================================================================
+  // Settings
+  // ===========================================================================
+  localparam int unsigned RandomCycles = 8000;
+  localparam int unsigned StreamWarmup = 200;
+  localparam int unsigned StreamWindow = 2000;
+  localparam int unsigned DrainLimit = 20000;
+  localparam int unsigned EntryWatchdog = 12000;
+  localparam int unsigned MaxErrors = 20;
+  localparam real StreamTarget = 0.70;
+  // Regression floors of the stream measurement, well under what each build
+  // reaches. FCFS order is not meant to meet the target.
+  localparam real StreamFloor = SoftReorder ? 0.55 : 0.20;
+  localparam int unsigned StreamPorts[2] = '{6, 7};
+
+  typedef enum int {
+    PhaseRandom,
+    PhaseStream
+  } phase_e;
+
+  // Step of a line in flight
+  typedef enum int {
+    StepFirst,    // first CAS not yet issued
+    StepRmwRead,  // RMW read issued, old line not yet stored
+    StepRmwWrite  // old line stored, RMW write pending
+  } step_e;
+
+  typedef struct {
+    int unsigned seq;
+    int unsigned port;
+    slot_t       slot;
+    bit          write;
+    bit          partial;
+    rank_t       rank;
+    bank_t       bank;
+    row_t        row;
+    lcol_t       col;
+    step_e       step;
+    rmw_idx_t    idx;
+    int unsigned taken;
+    int unsigned passes;
+  } line_rec_t;
+
+  typedef struct {
+    int unsigned due;
+    rmw_idx_t    idx;
+    bit          bad;
+  } rmw_event_t;
+
+  typedef struct {
+    int unsigned due;
+    int unsigned port;
+    bit          write;
+    slot_t       slot;
+  } release_t;
+
+  // ===========================================================================
+  // Clock, reset and the unit
+  // ===========================================================================
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1.25 clk = ~clk;
+
+  vd_reg_pkg::cfg_t                     cfg;
+  dram_req_t        [NumPorts-1:0]      req;
+  logic             [NumPorts-1:0]      req_valid;
+  logic             [NumPorts-1:0]      req_ready;
+  cand_t            [NumRanks-1:0][1:0] soft_cas;
+  cand_t            [NumRanks-1:0][1:0] soft_pa;
+  issue_t                               cas_issue;
+  issue_t                               pa_issue;
+  issue_t                               stub_cas;
+  issue_t                               stub_pa;
+  issue_t                               arb_cas;
+  issue_t                               arb_pa;
+  rmw_done_t                            rmw_done;
+  logic                                 busy;
+  logic                                 use_arb;
+
+  vd_soft u_dut (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .req_i      (req),
+      .req_valid_i(req_valid),
+      .req_ready_o(req_ready),
+      .soft_cas_o (soft_cas),
+      .soft_pa_o  (soft_pa),
+      .cas_issue_i(cas_issue),
+      .pa_issue_i (pa_issue),
+      .rmw_done_i (rmw_done),
+      .busy_o     (busy)
+  );
+
+  // The arbiter of the design, for the stream measurement. CKE is raised on
+  // every rank through its maintenance requests first.
+  cand_t      [NumPorts-1:0] no_hard;
+  maint_req_t [NumRanks-1:0] maint;
+  logic       [NumRanks-1:0] maint_ack;
+  logic       [NumRanks-1:0] cke_wanted;
+  logic                      cke_raise = 1'b0;
+
+  assign no_hard = '0;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      maint[r]       = '0;
+      maint[r].valid = cke_wanted[r];
+      maint[r].cmd   = CmdPdx;
+    end
+  end
+
+  vd_arb u_arb (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .cfg_i      (cfg),
+      .hard_i     (no_hard),
+      .soft_cas_i (soft_cas),
+      .soft_pa_i  (soft_pa),
+      .maint_i    (maint),
+      .hold_i     ('0),
+      .maint_ack_o(maint_ack),
+      .rd_block_i (1'b0),
+      .cas_issue_o(arb_cas),
+      .pa_issue_o (arb_pa)
+  );
+
+  assign cas_issue = use_arb ? arb_cas : stub_cas;
+  assign pa_issue  = use_arb ? arb_pa : stub_pa;
+
+  // ===========================================================================
+  // Bookkeeping
+  // ===========================================================================
+  int unsigned seed;
+  int unsigned cycle;
+  bit          trace;
+  int unsigned errors;
+  phase_e      phase;
+  bit          traffic_on;
+
+  // settings of the current phase
+  bit          soft_port                         [NumPorts];
+  rank_t       soft_ranks                        [       $];
+  int unsigned req_rate;
+  int unsigned write_rate;
+  int unsigned partial_rate;
+  int unsigned cas_rate;
+  int unsigned pa_rate;
+  int unsigned noise_rate;
+  int unsigned prea_rate;  // per thousand cycles
+  int unsigned collide_rate;
+  bank_t       hot_banks                         [       4];
+  int unsigned hot_count;
+  int unsigned hot_rows;
+
+  // lines in flight, by arrival number and by owner
+  line_rec_t   inflight                          [int unsigned];
+  int unsigned owner                             [bit            [9:0]];
+  int unsigned next_seq;
+
+  // port side
+  bit          slot_busy                         [NumPorts]             [       2] [BufLines];
+  release_t    releases                          [       $];
+  bit          taken                             [NumPorts];
+  int unsigned burst_left                        [NumPorts];
+  bit          burst_write                       [NumPorts];
+  bit          burst_mix;
+  longint      next_line                         [NumPorts]             [       2];
+
+  // bank model from every decided command
+  bit          bank_open                         [NumRanks]             [NumBanks];
+  row_t        bank_row                          [NumRanks]             [NumBanks];
+
+  // arbiter stub: candidates as registered one cycle ago, previous decision
+  cand_t       view_cas                          [NumRanks]             [       2];
+  cand_t       view_pa                           [NumRanks]             [       2];
+  issue_t      prev_cas;
+  issue_t      prev_pa;
+  rmw_event_t  rmw_queue                         [       $];
+
+  // counters
+  int unsigned n_lines;
+  int unsigned n_partial;
+  int unsigned n_bad;
+  int unsigned n_collide;
+  int unsigned n_soft_cas;
+  int unsigned n_soft_pa;
+  int unsigned n_prea;
+  int unsigned n_noise;
+  int unsigned n_back_to_back;
+  int unsigned max_passes;
+  int unsigned last_cas_cycle                    [NumRanks];
+  int unsigned window_cas;
+  int unsigned window_rd_wr;
+  real         util_burst;
+  real         util_mixed;
+
+  // CKE high on every rank once the stream phase starts
+  always @(posedge clk) begin
+    if (!rst_n) cke_wanted <= '0;
+    else if (cke_raise) cke_wanted <= '1;
+    else cke_wanted <= cke_wanted & ~maint_ack;
+  end
+
+  task automatic fail(input string msg);
+    errors++;
+    $error("cycle %0d: %s", cycle, msg);
+    if (errors >= MaxErrors) begin
+      $display("TEST FAILED");
+      $fatal(1, "too many errors");
+    end
+  endtask
+
+  function automatic bit [9:0] owner_key(input int unsigned port, input slot_t slot,
+                                         input bit write);
+    return {port_t'(port), slot, write};
+  endfunction
+
+  function automatic bit same_line(input line_rec_t a, input line_rec_t b);
+    return a.rank == b.rank && a.bank == b.bank && a.row == b.row && a.col == b.col;
+  endfunction
+
+  function automatic string cand_name(input cand_t c);
+    string kind;
+    if (!c.valid) return "  --  ";
+    case (c.cmd)
+      CmdWr:   kind = "W";
+      CmdRd:   kind = "R";
+      CmdAct:  kind = "A";
+      CmdPre:  kind = "P";
+      default: kind = "?";
+    endcase
+    return $sformatf("%s%0d.%0d%0d", kind, c.tag.port, c.bg, c.ba);
+  endfunction
+
+  function automatic int unsigned pick(input int unsigned hi);
+    return $urandom_range(hi, 0);
+  endfunction
+
+
+
+  // ===========================================================================
+  // Line sources
+  // ===========================================================================
+  // Random phase: a few hot banks, rows and columns so that lines of several
+  // ports meet on one line often. Stream phase: sequential lines of the soft
+  // window of map h3s1, a read and a write stream per port.
+  function automatic bit make_line(input int unsigned p, output dram_req_t r);
+    bit    write;
+    int    free[$];
+    slot_t slot;
+
+    r     = '0;
+    write = (phase == PhaseStream) ? 1'b0 : (pick(99) < write_rate);
+    if (phase == PhaseStream) begin
+      if (burst_left[p] == 0) begin
+        burst_write[p] = (pick(99) < 30);
+        burst_left[p]  = burst_mix ? 1 : 4 + pick(12);
+      end
+      write = burst_write[p];
+    end
+
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[p][write][s]) free.push_back(s);
+    if (free.size() == 0) return 1'b0;
+    slot = slot_t'(free[pick(free.size()-1)]);
+
+    r.write = write;
+    r.port = port_t'(p);
+    r.slot = slot;
+    r.qos = qos_t'($urandom);
+    if (phase == PhaseStream) begin
+      longint offset;
+      offset = next_line[p][write]++;
+      r.col  = lcol_t'(offset);
+      r.bg   = bg_t'(offset >> 7);
+      r.ba   = ba_t'(offset >> 9);
+      r.row  = row_t'(offset >> 11);
+      r.rank = 2'd3;
+      r.qos  = '0;
+      burst_left[p]--;
+    end else begin
+      bank_t b;
+      r.partial = write && (pick(99) < partial_rate);
+      r.rank    = soft_ranks[pick(soft_ranks.size() - 1)];
+      if (pick(99) < collide_rate) begin
+        b     = hot_banks[pick(hot_count-1)];
+        r.row = row_t'(pick(hot_rows - 1) * 977 + 5);
+        r.col = lcol_t'(pick(3));
+      end else begin
+        b     = bank_t'($urandom);
+        r.row = row_t'($urandom);
+        r.col = lcol_t'($urandom);
+      end
+      {r.bg, r.ba} = b;
+    end
+    slot_busy[p][write][slot] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // ===========================================================================
+  // Arbiter stub
+  // ===========================================================================
+  // It keeps the rules the scheduler relies on: candidates registered one
+  // cycle ahead, a candidate that issued or whose bank took a PRE, ACT or
+  // maintenance command in the previous cycle is dropped, the second CAS
+  // candidate stands in only for a dropped first one, no PRE or ACT to the
+  // bank of the cycle's CAS, and a PREA only on a rank with no command in the
+  // previous cycle and no CAS in this one. Timing is left out and commands
+  // come at random rates.
+  function automatic bit touched(input cand_t c, input int r);
+    if (!prev_pa.valid || prev_pa.rank != rank_t'(r)) return 1'b0;
+    return prev_pa.src == SrcMaint ||
+           ((prev_pa.cmd == CmdAct || prev_pa.cmd == CmdPre) &&
+            prev_pa.bg == c.bg && prev_pa.ba == c.ba);
+  endfunction
+
+  function automatic bit live_cas(input int r, input int k);
+    cand_t c;
+    c = view_cas[r][k];
+    if (!c.valid || touched(c, r)) return 1'b0;
+    return !(prev_cas.valid && prev_cas.src == SrcSoft && prev_cas.rank == rank_t'(r) &&
+             prev_cas.cmd == c.cmd && prev_cas.tag == c.tag);
+  endfunction
+
+  function automatic issue_t to_issue(input cand_t c, input int r);
+    issue_t i;
+    i       = '0;
+    i.valid = 1'b1;
+    i.cmd   = c.cmd;
+    i.rank  = rank_t'(r);
+    i.bg    = c.bg;
+    i.ba    = c.ba;
+    i.row   = c.row;
+    i.col   = c.col;
+    i.tag   = c.tag;
+    i.src   = SrcSoft;
+    return i;
+  endfunction
+
+  task automatic stub_decide();
+    issue_t cas;
+    issue_t pa;
+    int     ranks  [$];
+    int     choices[$];
+
+    cas = '0;
+    pa  = '0;
+
+    // CAS of a soft rank, first slot unless it was dropped
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!cfg.rank_hard[r] && (live_cas(r, 0) || live_cas(r, 1))) ranks.push_back(r);
+    end
+    if (ranks.size() > 0 && pick(99) < cas_rate) begin
+      int r;
+      r   = ranks[pick(ranks.size()-1)];
+      cas = to_issue(live_cas(r, 0) ? view_cas[r][0] : view_cas[r][1], r);
+    end else if (pick(99) < noise_rate) begin
+      // hard CAS to an open bank of a hard rank
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int b = 0; b < NumBanks; b++) begin
+          if (cfg.rank_hard[r] && bank_open[r][b]) choices.push_back(r * NumBanks + b);
+        end
+      end
+      if (choices.size() > 0) begin
+        int n;
+        n                = choices[pick(choices.size()-1)];
+        cas.valid        = 1'b1;
+        cas.cmd          = pick(1) ? CmdWr : CmdRd;
+        cas.rank         = rank_t'(n / NumBanks);
+        {cas.bg, cas.ba} = bank_t'(n % NumBanks);
+        cas.row          = bank_row[n/NumBanks][n%NumBanks];
+        cas.tag.port     = port_t'(pick(3));
+        cas.tag.slot     = slot_t'($urandom);
+        cas.src          = SrcHard;
+        cas.id           = 5'(pick(3));
+        n_noise++;
+      end
+    end
+    if (cas.valid) cas.phase = phase_t'(pick(3));
+
+    // PREA now and then, else a soft PRE or ACT, else a hard one
+    ranks.delete();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!cfg.rank_hard[r] && !(prev_cas.valid && prev_cas.rank == rank_t'(r)) &&
+          !(prev_pa.valid && prev_pa.rank == rank_t'(r)) &&
+          !(cas.valid && cas.rank == rank_t'(r))) begin
+        ranks.push_back(r);
+      end
+    end
+    if (ranks.size() > 0 && pick(999) < prea_rate) begin
+      pa.valid = 1'b1;
+      pa.cmd   = CmdPrea;
+      pa.rank  = rank_t'(ranks[pick(ranks.size()-1)]);
+      pa.src   = SrcMaint;
+      n_prea++;
+    end else begin
+      choices.delete();
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          cand_t c;
+          c = view_pa[r][k];
+          if (cfg.rank_hard[r] || !c.valid || touched(c, r)) continue;
+          if (cas.valid && cas.rank == rank_t'(r) && cas.bg == c.bg && cas.ba == c.ba) continue;
+          choices.push_back(2 * r + k);
+        end
+      end
+      if (choices.size() > 0 && pick(99) < pa_rate) begin
+        int n;
+        n  = choices[pick(choices.size()-1)];
+        pa = to_issue(view_pa[n/2][n%2], n / 2);
+      end else if (pick(99) < noise_rate) begin
+        int    r;
+        bank_t b;
+        r = pick(NumRanks - 1);
+        b = bank_t'($urandom);
+        if (cfg.rank_hard[r] && !(cas.valid && cas.rank == rank_t'(r) && {cas.bg, cas.ba} == b)) begin
+          pa.valid       = 1'b1;
+          pa.cmd         = bank_open[r][b] ? CmdPre : CmdAct;
+          pa.rank        = rank_t'(r);
+          {pa.bg, pa.ba} = b;
+          pa.row         = row_t'($urandom);
+          pa.src         = SrcHard;
+          n_noise++;
+        end
+      end
+    end
+    if (pa.valid) begin
+      int q;
+      do q = pick(3); while (cas.valid && phase_t'(q) == cas.phase);
+      pa.phase = phase_t'(q);
+    end
+
+    stub_cas = cas;
+    stub_pa  = pa;
+  endtask
+
+  // ===========================================================================
+  // Stimulus, on the falling edge
+  // ===========================================================================
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      req_valid = '0;
+      stub_cas  = '0;
+      stub_pa   = '0;
+      rmw_done  = '0;
+    end else begin
+      // slots the port frees again
+      while (releases.size() > 0 && releases[0].due <= cycle) begin
+        release_t e;
+        e = releases.pop_front();
+        slot_busy[e.port][e.write][e.slot] = 1'b0;
+      end
+
+      // lines, held until taken
+      for (int p = 0; p < NumPorts; p++) begin
+        dram_req_t r;
+        if (taken[p]) begin
+          req_valid[p] = 1'b0;
+          taken[p]     = 1'b0;
+        end
+        if (!req_valid[p] && soft_port[p] && traffic_on && pick(99) < req_rate) begin
+          if (make_line(p, r)) begin
+            req[p]       = r;
+            req_valid[p] = 1'b1;
+          end
+        end
+      end
+
+      // commands of this cycle
+      if (!use_arb) stub_decide();
+      else begin
+        stub_cas = '0;
+        stub_pa  = '0;
+      end
+
+      // old lines stored, one a cycle, and now and then a hard port's
+      rmw_done = '0;
+      if (rmw_queue.size() > 0 && rmw_queue[0].due <= cycle) begin
+        rmw_event_t e;
+        e = rmw_queue.pop_front();
+        rmw_done = '{valid: 1'b1, idx: e.idx, uncorrectable: e.bad};
+      end else if (pick(99) < 2) begin
+        rmw_done = '{
+            valid: 1'b1,
+            idx: rmw_idx_t'(pick(RmwSharedBase - 1)),
+            uncorrectable: 1'($urandom)
+        };
+      end
+
+      // candidate view of the next cycle
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          view_cas[r][k] = soft_cas[r][k];
+          view_pa[r][k]  = soft_pa[r][k];
+        end
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Reference model and checks, on the values of the cycle just ended
+  // ===========================================================================
+  task automatic check_cas();
+    bit          [9:0] key;
+    int unsigned       seq;
+    line_rec_t         rec;
+    bank_t             b;
+    bit                want_write;
+    bit                want_rmw;
+
+    b = {cas_issue.bg, cas_issue.ba};
+    if (cas_issue.src != SrcSoft) begin
+      if (!bank_open[cas_issue.rank][b]) fail("hard CAS of the stub to a closed bank");
+      return;
+    end
+
+    n_soft_cas++;
+    if (phase == PhaseStream && cycle >= StreamWarmup && cycle < StreamWarmup + StreamWindow) begin
+      window_cas++;
+    end
+    if (last_cas_cycle[cas_issue.rank] + 1 == cycle) n_back_to_back++;
+    last_cas_cycle[cas_issue.rank] = cycle;
+
+    key = owner_key(cas_issue.tag.port, cas_issue.tag.slot,
+                    cas_issue.cmd == CmdWr || cas_issue.tag.rmw);
+    if (!owner.exists(key)) begin
+      fail($sformatf(
+           "soft CAS %s port %0d slot %0d names no line in flight",
+           cas_issue.cmd.name(),
+           cas_issue.tag.port,
+           cas_issue.tag.slot
+           ));
+      return;
+    end
+    seq = owner[key];
+    rec = inflight[seq];
+
+    // the command the line needs next
+    want_write = rec.write && (!rec.partial || rec.step == StepRmwWrite);
+    want_rmw = rec.partial;
+    if (rec.step == StepRmwRead)
+      fail($sformatf("line %0d: CAS before its old line is stored", seq));
+    if ((cas_issue.cmd == CmdWr) != want_write || cas_issue.tag.rmw != want_rmw ||
+        cas_issue.tag.scrub) begin
+      fail($sformatf(
+           "line %0d: CAS %s rmw %0d, wants %s rmw %0d",
+           seq,
+           cas_issue.cmd.name(),
+           cas_issue.tag.rmw,
+           want_write ? "WR" : "RD",
+           want_rmw
+           ));
+    end
+    if (cas_issue.rank != rec.rank || b != rec.bank || cas_issue.col != rec.col) begin
+      fail($sformatf("line %0d: CAS address differs from the line", seq));
+    end
+    if (cfg.rank_hard[rec.rank]) fail($sformatf("line %0d: soft CAS on a hard rank", seq));
+    if (!bank_open[rec.rank][b] || bank_row[rec.rank][b] != rec.row) begin
+      fail($sformatf("line %0d: CAS to a bank not open on its row", seq));
+    end
+    if (rec.partial) begin
+      if (cas_issue.tag.rmw_idx < rmw_idx_t'(RmwSharedBase)) begin
+        fail($sformatf("line %0d: RMW entry %0d is a hard one", seq, cas_issue.tag.rmw_idx));
+      end
+      if (rec.step == StepRmwWrite && cas_issue.tag.rmw_idx != rec.idx) begin
+        fail($sformatf("line %0d: RMW write on another entry", seq));
+      end
+    end
+
+    // arrival order on the line, and on the rank without reordering
+    foreach (inflight[s]) begin
+      if (s == seq) continue;
+      if (s < seq && same_line(inflight[s], rec)) begin
+        fail($sformatf("line %0d overtakes line %0d on the same line", seq, s));
+      end
+      if (!SoftReorder && s < seq && inflight[s].rank == rec.rank) begin
+        fail($sformatf("line %0d issues before the older line %0d of its rank", seq, s));
+      end
+      if (SoftReorder && rec.step == StepFirst && s < seq && inflight[s].rank == rec.rank &&
+          inflight[s].step == StepFirst) begin
+        inflight[s].passes++;
+        if (inflight[s].passes > max_passes) max_passes = inflight[s].passes;
+        if (inflight[s].passes > cfg.sched.age_cap) begin
+          fail($sformatf(
+               "line %0d passed by %0d younger lines, AGE_CAP %0d",
+               s,
+               inflight[s].passes,
+               cfg.sched.age_cap
+               ));
+        end
+      end
+    end
+
+    // next step of the line
+    if (rec.partial && rec.step == StepFirst) begin
+      foreach (inflight[s]) begin
+        if (s != seq && inflight[s].partial && inflight[s].step != StepFirst &&
+            inflight[s].idx == cas_issue.tag.rmw_idx) begin
+          fail($sformatf("RMW entry %0d used by lines %0d and %0d", cas_issue.tag.rmw_idx, s, seq));
+        end
+      end
+      inflight[seq].step = StepRmwRead;
+      inflight[seq].idx  = cas_issue.tag.rmw_idx;
+      rmw_queue.push_back('{due: cycle + 2 + pick(18), idx: cas_issue.tag.rmw_idx,
+                          bad: (phase == PhaseRandom && pick(99) < 15)});
+    end else begin
+      retire(seq, 1 + pick(rec.write ? 3 : 40));
+    end
+  endtask
+
+
+  task automatic retire(input int unsigned seq, input int unsigned delay);
+    line_rec_t rec;
+    rec = inflight[seq];
+    owner.delete(owner_key(rec.port, rec.slot, rec.write));
+    inflight.delete(seq);
+    releases.push_back('{due: cycle + delay, port: rec.port, write: rec.write, slot: rec.slot});
+  endtask
+
+  task automatic check_pa();
+    bank_t b;
+    b = {pa_issue.bg, pa_issue.ba};
+
+    // The arbiter passes no tag with a PRE or ACT, so some line of the bank
+    // must need the command.
+    if (pa_issue.src == SrcSoft) begin
+      bit found;
+      n_soft_pa++;
+      if (cfg.rank_hard[pa_issue.rank]) fail("soft PRE or ACT on a hard rank");
+      found = 1'b0;
+      foreach (inflight[s]) begin
+        line_rec_t rec;
+        rec = inflight[s];
+        if (rec.rank != pa_issue.rank || rec.bank != b || rec.step == StepRmwRead) continue;
+        if (pa_issue.cmd == CmdAct && rec.row == pa_issue.row) found = 1'b1;
+        if (pa_issue.cmd == CmdPre && bank_row[rec.rank][b] != rec.row) found = 1'b1;
+      end
+      if (!found) fail($sformatf("soft %s needed by no line in flight", pa_issue.cmd.name()));
+    end
+
+    unique case (pa_issue.cmd)
+      CmdAct: begin
+        if (bank_open[pa_issue.rank][b]) fail("ACT to an open bank");
+        bank_open[pa_issue.rank][b] = 1'b1;
+        bank_row[pa_issue.rank][b]  = pa_issue.row;
+      end
+      CmdPre: begin
+        if (!bank_open[pa_issue.rank][b]) fail("PRE to a closed bank");
+        bank_open[pa_issue.rank][b] = 1'b0;
+      end
+      CmdPrea: begin
+        for (int i = 0; i < NumBanks; i++) bank_open[pa_issue.rank][i] = 1'b0;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic check_rmw_done();
+    bit found;
+    if (rmw_done.idx < rmw_idx_t'(RmwSharedBase)) return;
+    found = 1'b0;
+    foreach (inflight[s]) begin
+      if (!found && inflight[s].partial && inflight[s].step == StepRmwRead &&
+          inflight[s].idx == rmw_done.idx) begin
+        found = 1'b1;
+        if (rmw_done.uncorrectable) begin
+          n_bad++;
+          retire(s, 0);
+        end else begin
+          inflight[s].step = StepRmwWrite;
+        end
+        break;
+      end
+    end
+    if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
+  endtask
+
+  task automatic check_intake();
+    int unsigned partials;
+    partials = 0;
+    foreach (inflight[s]) if (inflight[s].partial) partials++;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      line_rec_t rec;
+      bit [9:0] key;
+      if (req_ready[p] && !req_valid[p]) fail($sformatf("port %0d ready without a line", p));
+      if (!(req_valid[p] && req_ready[p])) continue;
+      taken[p] = 1'b1;
+      if (!soft_port[p]) fail($sformatf("hard port %0d taken", p));
+
+      rec.seq     = next_seq++;
+      rec.port    = p;
+      rec.slot    = req[p].slot;
+      rec.write   = req[p].write;
+      rec.partial = req[p].write && req[p].partial;
+      rec.rank    = req[p].rank;
+      rec.bank    = {req[p].bg, req[p].ba};
+      rec.row     = req[p].row;
+      rec.col     = req[p].col;
+      rec.step    = StepFirst;
+      rec.idx     = '0;
+      rec.taken   = cycle;
+      rec.passes  = 0;
+
+      key         = owner_key(p, rec.slot, rec.write);
+      if (owner.exists(key)) fail($sformatf("port %0d slot %0d taken twice", p, rec.slot));
+      foreach (inflight[s])
+      if (same_line(inflight[s], rec)) begin
+        n_collide++;
+        break;
+      end
+      if (rec.partial) begin
+        partials++;
+        n_partial++;
+        if (partials > NumRmw - RmwSharedBase) fail("more partial writes than shared RMW entries");
+      end
+      inflight[rec.seq] = rec;
+      owner[key]        = rec.seq;
+      n_lines++;
+    end
+    // the pool and its intake register
+    if (inflight.size() > PoolDepth + 1) fail($sformatf("%0d lines in flight", inflight.size()));
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (trace) begin
+        $display("%0d %s %s r%0d/%0d pool %0d", cycle, cas_issue.valid ? $sformatf
+                 ("%s%0d.%0d%0d", cas_issue.cmd == CmdWr ? "W" : "R", cas_issue.tag.port,
+                  cas_issue.bg, cas_issue.ba) : "  --  ", pa_issue.valid ? $sformatf
+                 ("%s.%0d%0d", pa_issue.cmd.name(), pa_issue.bg, pa_issue.ba) : "  -  ",
+                 cas_issue.rank, pa_issue.rank, inflight.size());
+      end
+      if (cas_issue.valid) check_cas();
+      if (pa_issue.valid) check_pa();
+      if (rmw_done.valid) check_rmw_done();
+      if (!busy) begin
+        foreach (inflight[s]) begin
+          if (inflight[s].taken < cycle) fail($sformatf("idle with line %0d in flight", s));
+          break;
+        end
+      end
+      foreach (inflight[s]) begin
+        if (cycle - inflight[s].taken > EntryWatchdog) begin
+          fail($sformatf("line %0d waits for %0d cycles", s, cycle - inflight[s].taken));
+          inflight[s].taken = cycle;
+        end
+      end
+      check_intake();
+      prev_cas = cas_issue;
+      prev_pa  = pa_issue;
+    end
+    cycle++;
+  end
+
+  // ===========================================================================
+  // Phases
+  // ===========================================================================
+  task automatic restart();
+    rst_n      = 1'b0;
+    traffic_on = 1'b0;
+    repeat (3) @(posedge clk);
+    inflight.delete();
+    owner.delete();
+    releases.delete();
+    rmw_queue.delete();
+    for (int p = 0; p < NumPorts; p++) begin
+      taken[p]      = 1'b0;
+      burst_left[p] = 0;
+      for (int d = 0; d < 2; d++) begin
+        for (int s = 0; s < BufLines; s++) slot_busy[p][d][s] = 1'b0;
+      end
+    end
+    for (int r = 0; r < NumRanks; r++) begin
+      last_cas_cycle[r] = '1;
+      for (int b = 0; b < NumBanks; b++) begin
+        bank_open[r][b] = 1'b0;
+        bank_row[r][b]  = '0;
+      end
+      for (int k = 0; k < 2; k++) begin
+        view_cas[r][k] = '0;
+        view_pa[r][k]  = '0;
+      end
+    end
+    prev_cas = '0;
+    prev_pa  = '0;
+    cycle    = 0;
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic drain();
+    int unsigned waited;
+    traffic_on = 1'b0;
+    waited     = 0;
+    while ((inflight.size() > 0 || busy) && waited < DrainLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (inflight.size() > 0 || busy) begin
+      fail($sformatf("%0d lines still in flight after the drain", inflight.size()));
+    end
+    repeat (4) @(posedge clk);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (soft_cas[r][0].valid || soft_pa[r][0].valid)
+        fail($sformatf("rank %0d offers with an empty pool", r));
+    end
+  endtask
+
+  task automatic random_phase();
+    int unsigned caps[10] = '{0, 1, 2, 3, 4, 5, 8, 16, 40, 255};
+
+    phase = PhaseRandom;
+    cfg = '0;
+    cfg.timing = TimingSet;
+    cfg.timing.rcd = 8'(10 + pick(20));
+    cfg.rank_hard = 4'($urandom);
+    if (cfg.rank_hard == '1) cfg.rank_hard[pick(3)] = 1'b0;
+    soft_ranks.delete();
+    for (int r = 0; r < NumRanks; r++) if (!cfg.rank_hard[r]) soft_ranks.push_back(rank_t'(r));
+    for (int p = 0; p < NumPorts; p++) begin
+      soft_port[p] = (p >= 4) || (pick(3) == 0);
+      cfg.port[p].enable = 1'b1;
+      cfg.port[p].hard = !soft_port[p];
+    end
+    cfg.sched.age_cap = 8'(caps[pick(9)]);
+    cfg.sched.wr_high = pick(1) ? 5'(2 + pick(22)) : 5'd0;
+    cfg.sched.wr_low  = (cfg.sched.wr_high > 0) ? 5'(pick(cfg.sched.wr_high - 1)) : 5'd0;
+    cfg.sched.qos_age = pick(1) ? 8'(1 + pick(63)) : 8'd0;
+
+    req_rate          = 20 + pick(80);
+    write_rate        = 20 + pick(50);
+    partial_rate      = pick(60);
+    cas_rate          = 30 + pick(70);
+    pa_rate           = 30 + pick(70);
+    noise_rate        = pick(10);
+    prea_rate         = pick(1) ? 0 : 1 + pick(10);
+    collide_rate      = 30 + pick(60);
+    for (int i = 0; i < 4; i++) hot_banks[i] = bank_t'($urandom);
+    hot_count = pick(1) ? 1 : 4;
+    hot_rows  = 2 + pick(6);
+
+    $display("tb_soft: random phase, hard ranks %b, soft ports %p, AGE_CAP %0d, WR_HIGH %0d",
+             cfg.rank_hard, soft_port, cfg.sched.age_cap, cfg.sched.wr_high);
+    $display("tb_soft: WR_LOW %0d, QOS_AGE %0d, rates req %0d cas %0d pa %0d collide %0d",
+             cfg.sched.wr_low, cfg.sched.qos_age, req_rate, cas_rate, pa_rate, collide_rate);
+    $display("tb_soft: %0d hot banks of %0d rows, PREA %0d per thousand cycles", hot_count,
+             hot_rows, prea_rate);
+
+    use_arb = 1'b0;
+    restart();
+    traffic_on = 1'b1;
+    repeat (RandomCycles) @(posedge clk);
+    drain();
+  endtask
+
+  // Sequential streams through the soft window of map h3s1: a read and a
+  // write stream per port, each starting in a bank group of its own at a
+  // random row. In bursts, a port sends 4 to 15 lines of one direction at a
+  // time. Mixed, it picks the direction of every line, as a port whose read
+  // and write channels both stream does.
+  task automatic stream_phase(input bit mixed, output real util);
+    int unsigned stream_age;
+    int unsigned stream_high;
+    int unsigned stream_low;
+    if (!$value$plusargs("AGE=%d", stream_age)) stream_age = 64;
+    if (!$value$plusargs("HIGH=%d", stream_high)) stream_high = 14;
+    if (!$value$plusargs("LOW=%d", stream_low)) stream_low = 6;
+
+    phase = PhaseStream;
+    burst_mix = mixed;
+    cfg = '0;
+    cfg.rank_hard = MapRankHard;
+    cfg.port = MapPorts;
+    cfg.timing = TimingSet;
+    cfg.dfi = TimingDfi;
+    cfg.sched = '{
+        age_cap: 8'(stream_age),
+        wr_high: 5'(stream_high),
+        wr_low: 5'(stream_low),
+        qos_age: 8'd0
+    };
+    soft_ranks.delete();
+    soft_ranks.push_back(2'd3);
+    for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
+    req_rate = 100;
+    for (int i = 0; i < 2; i++) begin
+      int p;
+      p = StreamPorts[i];
+      next_line[p][0] = longint'(pick(1023)) * 2048 + longint'(2 * i) * 128 +
+          longint'(pick(3)) * 512;
+      next_line[p][1] = longint'(1024 + pick(1023)) * 2048 + longint'(2 * i + 1) * 128 +
+          longint'(pick(3)) * 512;
+    end
+    window_cas = 0;
+
+    use_arb = 1'b1;
+    restart();
+    cke_raise = 1'b1;
+    @(negedge clk);
+    cke_raise  = 1'b0;
+    traffic_on = 1'b1;
+    repeat (StreamWarmup + StreamWindow) @(posedge clk);
+    util = real'(window_cas) / real'(StreamWindow);
+    drain();
+    $display(
+        "tb_soft: %s streams, AGE_CAP %0d, WR_HIGH %0d, WR_LOW %0d: %0d CAS in %0d cycles, %0.3f of peak",
+        mixed ? "mixed" : "burst", stream_age, stream_high, stream_low, window_cas, StreamWindow,
+        util);
+  endtask
+
+  // ===========================================================================
+  // Test sequence
+  // ===========================================================================
+  initial begin
+    if (!$value$plusargs("SEED=%d", seed)) seed = 1;
+    trace = $test$plusargs("TRACE");
+    void'($urandom(seed));
+    $display("tb_soft: seed %0d, %s build", seed, SoftReorder ? "full" : "min");
+
+    errors   = 0;
+    next_seq = 0;
+    req      = '0;
+    use_arb  = 1'b0;
+
+    random_phase();
+    $display("tb_soft: random phase %0d lines, %0d partial, %0d withdrawn, %0d on a busy line",
+             n_lines, n_partial, n_bad, n_collide);
+    $display("tb_soft: %0d soft CAS, %0d soft PRE/ACT, %0d PREA, %0d back-to-back, most passes %0d",
+             n_soft_cas, n_soft_pa, n_prea, n_back_to_back, max_passes);
+    if (n_back_to_back == 0) fail("no back-to-back CAS from one rank in the random phase");
+    if (n_collide == 0) fail("no two lines met on one line");
+
+    n_back_to_back = 0;
+    stream_phase(1'b0, util_burst);
+    stream_phase(1'b1, util_mixed);
+    $display("tb_soft: %0d back-to-back CAS pairs in the stream phases, target %0.2f of peak",
+             n_back_to_back, StreamTarget);
+    if (n_back_to_back == 0) fail("no back-to-back CAS from one rank in the stream phases");
+    if (util_burst < StreamFloor || util_mixed < StreamFloor) begin
+      fail($sformatf("stream utilization under the regression floor %0.2f", StreamFloor));
+    end
+
+    if (errors == 0) $display("TEST PASSED");
+    else begin
+      $display("TEST FAILED");
+      $fatal(1, "%0d errors", errors);
+    end
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    #(2.5 * (RandomCycles + 2 * (StreamWarmup + StreamWindow) + 3 * DrainLimit + 1000));
+    $display("TEST FAILED");
+    $fatal(1, "watchdog");
+  end
+
+endmodule

@@ -1,0 +1,563 @@
+// =============================================================================
+// vd_soft.sv : soft-rank reordering scheduler
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_soft
+  import vd_pkg::*;
+  import vd_soft_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+    // Only the rank roles, tRCD and the scheduler settings are read here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input vd_reg_pkg::cfg_t cfg_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Lines of the soft ports
+    input  dram_req_t [NumPorts-1:0] req_i,
+    input  logic      [NumPorts-1:0] req_valid_i,
+    output logic      [NumPorts-1:0] req_ready_o,
+
+    // Candidates of each rank, index 0 preferred
+    output cand_t [NumRanks-1:0][1:0] soft_cas_o,
+    output cand_t [NumRanks-1:0][1:0] soft_pa_o,
+
+    // Decisions of this cycle and RMW completions
+    // The column and the CAS phase play no part here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input issue_t    cas_issue_i,
+    input issue_t    pa_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input rmw_done_t rmw_done_i,
+
+    output logic busy_o
+);
+
+  // ===========================================================================
+  // Previous decisions
+  // ===========================================================================
+  // Decisions reach the pool one cycle late, which keeps the arbiter's
+  // decision path short. The pool masks what they touched meanwhile.
+  cas_prev_t cas_prev_q;
+  pa_prev_t  pa_prev_q;
+  phase_t    pa_phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_prev_q <= '0;
+      pa_prev_q  <= '0;
+      pa_phase_q <= '0;
+    end else begin
+      cas_prev_q <= '{
+          valid: cas_issue_i.valid && (cas_issue_i.src == SrcSoft),
+          write: (cas_issue_i.cmd == CmdWr),
+          rank: cas_issue_i.rank,
+          bg: cas_issue_i.bg,
+          port: cas_issue_i.tag.port,
+          slot: cas_issue_i.tag.slot,
+          rmw: cas_issue_i.tag.rmw
+      };
+      pa_prev_q <= '{
+          valid: pa_issue_i.valid && (pa_issue_i.cmd inside {CmdAct, CmdPre, CmdPrea}),
+          act: (pa_issue_i.cmd == CmdAct),
+          all: (pa_issue_i.cmd == CmdPrea),
+          rank: pa_issue_i.rank,
+          bg: pa_issue_i.bg,
+          ba: pa_issue_i.ba,
+          row: pa_issue_i.row
+      };
+      pa_phase_q <= pa_issue_i.phase;
+    end
+  end
+
+  // ACT to CAS wait in cycles. A candidate picked in cycle c is decided in
+  // c + 2 at the earliest, hence the offset of four.
+  logic [7:0] rcd_cycles;
+  rcd_t       act_wait;
+
+  assign rcd_cycles = 8'(({2'b00, cfg_i.timing.rcd} + 10'(pa_phase_q)) >> 2);
+  assign act_wait   = (rcd_cycles <= 8'd4) ? '0 :
+                      (rcd_cycles - 8'd4 > 8'(2 ** RcdWidth - 1)) ? '1 :
+                      rcd_t'(rcd_cycles - 8'd4);
+
+  // ===========================================================================
+  // Scheduling settings
+  // ===========================================================================
+  pass_t                 age_limit;
+  logic                  qos_tick;
+  logic   [NumRanks-1:0] hold_write_q;
+  logic   [NumRanks-1:0] hold_read_q;
+  logic   [NumRanks-1:0] reads_waiting;
+  logic   [NumRanks-1:0] writes_waiting;
+  count_t [NumRanks-1:0] write_count;
+
+  if (SoftReorder) begin : g_settings
+
+    logic [7:0] qos_count_q;
+    logic [NumRanks-1:0] drain_q, drain_d;
+    logic batching;
+
+    // The pipeline lets up to four more younger CAS commands through once an
+    // entry has aged, so it ages four passes early. Three come from the
+    // candidates already on their way, one from a PRE that was chosen while
+    // the entry was still held and closes its row just after it aged.
+    assign age_limit = (cfg_i.sched.age_cap > 8'd4) ? pass_t'(cfg_i.sched.age_cap - 8'd4) : '0;
+
+    // QoS aging tick
+    assign qos_tick  = (cfg_i.sched.qos_age != '0) && (qos_count_q == cfg_i.sched.qos_age - 8'd1);
+
+    // Write drain between the watermarks, off while WR_HIGH is zero
+    assign batching  = (cfg_i.sched.wr_high != '0);
+
+    always_comb begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (!batching) drain_d[r] = 1'b0;
+        else if (drain_q[r]) drain_d[r] = (write_count[r] > count_t'(cfg_i.sched.wr_low));
+        else drain_d[r] = (write_count[r] >= count_t'(cfg_i.sched.wr_high));
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        qos_count_q  <= '0;
+        drain_q      <= '0;
+        hold_write_q <= '0;
+        hold_read_q  <= '0;
+      end else begin
+        qos_count_q  <= (qos_tick || cfg_i.sched.qos_age == '0) ? '0 : qos_count_q + 8'd1;
+        drain_q      <= drain_d;
+        hold_write_q <= {NumRanks{batching}} & ~drain_d & reads_waiting;
+        hold_read_q  <= drain_d & writes_waiting;
+      end
+    end
+
+  end else begin : g_no_settings
+
+    assign age_limit    = '0;
+    assign qos_tick     = 1'b0;
+    assign hold_write_q = '0;
+    assign hold_read_q  = '0;
+
+    logic unused_waiting;
+    assign unused_waiting = ^{reads_waiting, writes_waiting, write_count};
+
+  end
+
+  // ===========================================================================
+  // Line intake
+  // ===========================================================================
+  // One line a cycle, round-robin over the requesting ports. A partial write
+  // reserves a shared RMW entry as it is taken.
+  localparam int unsigned PortWidth = $clog2(NumPorts);
+
+  logic ins_valid_q;
+  soft_line_t ins_line_q, ins_line_d;
+  logic                 free_one;
+  logic                 free_two;
+  logic                 space;
+  logic [ NumPorts-1:0] pickable;
+  logic [ NumPorts-1:0] grant;
+  logic [PortWidth-1:0] last_port_q;
+  shared_vec_t rmw_busy_q, rmw_busy_d;
+  shared_vec_t rmw_alloc;
+  shared_vec_t rmw_free;
+
+  assign rmw_alloc = ~rmw_busy_q & ~(~rmw_busy_q - shared_vec_t'(1));
+  assign space     = ins_valid_q ? free_two : free_one;
+
+  always_comb begin
+    logic found;
+    for (int p = 0; p < NumPorts; p++) begin
+      pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
+    end
+
+    grant = '0;
+    found = 1'b0;
+    for (int n = 1; n <= NumPorts; n++) begin
+      logic [PortWidth-1:0] p;
+      p = last_port_q + PortWidth'(n);
+      if (space && pickable[p] && !found) begin
+        grant[p] = 1'b1;
+        found    = 1'b1;
+      end
+    end
+
+    ins_line_d = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (grant[p]) begin
+        ins_line_d.port    = port_t'(p);
+        ins_line_d.slot    = req_i[p].slot;
+        ins_line_d.write   = req_i[p].write;
+        ins_line_d.partial = req_i[p].write && req_i[p].partial;
+        ins_line_d.qos     = req_i[p].qos;
+        ins_line_d.rank    = req_i[p].rank;
+        ins_line_d.bg      = req_i[p].bg;
+        ins_line_d.ba      = req_i[p].ba;
+        ins_line_d.row     = req_i[p].row;
+        ins_line_d.col     = req_i[p].col;
+      end
+    end
+    for (int k = 0; k < NumShared; k++) begin
+      if (rmw_alloc[k]) ins_line_d.rmw_idx = rmw_idx_t'(RmwSharedBase + k);
+    end
+
+    rmw_busy_d = rmw_busy_q & ~rmw_free;
+    if (grant != '0 && ins_line_d.partial) rmw_busy_d = rmw_busy_d | rmw_alloc;
+  end
+
+  assign req_ready_o = grant;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ins_valid_q <= 1'b0;
+      last_port_q <= '0;
+      rmw_busy_q  <= '0;
+    end else begin
+      ins_valid_q <= (grant != '0);
+      rmw_busy_q  <= rmw_busy_d;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (grant[p]) last_port_q <= PortWidth'(p);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (grant != '0) ins_line_q <= ins_line_d;
+  end
+
+  // ===========================================================================
+  // Bank state
+  // ===========================================================================
+  logic ins_open;
+  logic ins_hit;
+  rcd_t ins_wait;
+
+  vd_soft_bank u_bank (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .pa_prev_i    (pa_prev_q),
+      .act_wait_i   (act_wait),
+      .lookup_rank_i(ins_line_q.rank),
+      .lookup_bank_i({ins_line_q.bg, ins_line_q.ba}),
+      .lookup_row_i (ins_line_q.row),
+      .lookup_open_o(ins_open),
+      .lookup_hit_o (ins_hit),
+      .lookup_wait_o(ins_wait)
+  );
+
+  // ===========================================================================
+  // Pool
+  // ===========================================================================
+  pool_vec_t                  valid;
+  soft_line_t [PoolDepth-1:0] line;
+  stage_e     [PoolDepth-1:0] stage;
+  pool_vec_t                  open;
+  pool_vec_t                  aged;
+  pool_vec_t                  cas_member;
+  pool_vec_t                  pa_member;
+  pool_vec_t                  cas_ok;
+  pool_vec_t                  pa_ok;
+  pool_vec_t  [PoolDepth-1:0] beats;
+
+  vd_soft_pool u_pool (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .age_limit_i     (age_limit),
+      .qos_tick_i      (qos_tick),
+      .hold_write_i    (hold_write_q),
+      .hold_read_i     (hold_read_q),
+      .ins_valid_i     (ins_valid_q),
+      .ins_line_i      (ins_line_q),
+      .ins_open_i      (ins_open),
+      .ins_hit_i       (ins_hit),
+      .ins_wait_i      (ins_wait),
+      .cas_prev_i      (cas_prev_q),
+      .pa_prev_i       (pa_prev_q),
+      .act_wait_i      (act_wait),
+      .rmw_done_i      (rmw_done_i),
+      .valid_o         (valid),
+      .line_o          (line),
+      .stage_o         (stage),
+      .open_o          (open),
+      .aged_o          (aged),
+      .free_one_o      (free_one),
+      .free_two_o      (free_two),
+      .rmw_free_o      (rmw_free),
+      .cas_member_o    (cas_member),
+      .pa_member_o     (pa_member),
+      .cas_ok_o        (cas_ok),
+      .pa_ok_o         (pa_ok),
+      .beats_o         (beats),
+      .reads_waiting_o (reads_waiting),
+      .writes_waiting_o(writes_waiting),
+      .write_count_o   (write_count)
+  );
+
+  // ===========================================================================
+  // Candidate choice
+  // ===========================================================================
+  pool_vec_t [NumRanks-1:0]               rank_is;
+  pool_vec_t [NumRanks-1:0][CasCands-1:0] cas_sel;
+  pool_vec_t [NumRanks-1:0][ PaCands-1:0] pa_sel;
+  pool_vec_t [CasCands-1:0]               cas_pos;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int i = 0; i < PoolDepth; i++) begin
+        rank_is[r][i] = (line[i].rank == rank_t'(r));
+      end
+    end
+  end
+
+  vd_soft_pick #(
+      .Positions(CasCands)
+  ) u_cas_pick (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .member_i(cas_member),
+      .beats_i (beats),
+      .pos_o   (cas_pos)
+  );
+
+  if (SoftReorder) begin : g_reorder_pick
+
+    // Best candidates of each stream in priority order
+    pool_vec_t [PaCands-1:0] pa_pos;
+
+    vd_soft_pick #(
+        .Positions(PaCands)
+    ) u_pa_pick (
+        .clk_i   (clk_i),
+        .rst_ni  (rst_ni),
+        .member_i(pa_member),
+        .beats_i (beats),
+        .pos_o   (pa_pos)
+    );
+
+    always_comb begin
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int k = 0; k < CasCands; k++) cas_sel[r][k] = cas_pos[k] & rank_is[r];
+        for (int k = 0; k < PaCands; k++) pa_sel[r][k] = pa_pos[k] & rank_is[r];
+      end
+    end
+
+    logic unused_fifo_sets;
+    assign unused_fifo_sets = ^{cas_ok, pa_ok};
+
+  end else begin : g_fifo_pick
+
+    // The three oldest lines of each rank, in arrival order. A CAS follows
+    // only the CAS of every older line, and never an RMW read, so the line
+    // stays locked until its write. The second line may open another bank
+    // while the first waits for its CAS.
+    pool_vec_t rmw_read;
+
+    always_comb begin
+      for (int i = 0; i < PoolDepth; i++) begin
+        rmw_read[i] = line[i].partial && (stage[i] == StageWait);
+      end
+      for (int r = 0; r < NumRanks; r++) begin
+        pool_vec_t head;
+        pool_vec_t second;
+        pool_vec_t third;
+        bank_t     head_bank;
+        logic      first_go;
+        logic      second_go;
+
+        head = cas_pos[0] & rank_is[r];
+        second = cas_pos[1] & rank_is[r];
+        third = cas_pos[2] & rank_is[r];
+
+        first_go = ((head & cas_ok & ~rmw_read) != '0);
+        second_go = first_go && ((second & cas_ok & ~rmw_read) != '0);
+
+        cas_sel[r][0] = head & cas_ok;
+        cas_sel[r][1] = first_go ? (second & cas_ok) : '0;
+        cas_sel[r][2] = second_go ? (third & cas_ok) : '0;
+
+        head_bank = '0;
+        for (int i = 0; i < PoolDepth; i++) begin
+          if (head[i]) head_bank = head_bank | {line[i].bg, line[i].ba};
+        end
+        pa_sel[r][0] = head & pa_ok;
+        for (int i = 0; i < PoolDepth; i++) begin
+          pa_sel[r][1][i] = second[i] && pa_ok[i] && (head != '0) &&
+                            ({line[i].bg, line[i].ba} != head_bank);
+        end
+      end
+    end
+
+    logic unused_members;
+    assign unused_members = ^pa_member;
+
+  end
+
+  // ===========================================================================
+  // Candidate registers
+  // ===========================================================================
+  cand_t [PoolDepth-1:0] cas_of;
+  cand_t [PoolDepth-1:0] pa_of;
+  cand_t [NumRanks-1:0][CasCands-1:0] cas_cand_q, cas_cand_d;
+  logic [NumRanks-1:0][CasCands-1:0] cas_aged_q, cas_aged_d;
+  cand_t [NumRanks-1:0][PaCands-1:0] pa_cand_q, pa_cand_d;
+
+  function automatic cand_t pick_cand(input pool_vec_t sel, input cand_t [PoolDepth-1:0] from);
+    cand_t picked;
+    picked = '0;
+    for (int i = 0; i < PoolDepth; i++) begin
+      if (sel[i]) picked = picked | from[i];
+    end
+    return picked;
+  endfunction
+
+  // The rank of a candidate is fixed by its place, a CAS needs no row and a
+  // PRE or ACT no column or tag, so those fields stay zero and cost no
+  // select.
+  always_comb begin
+    for (int i = 0; i < PoolDepth; i++) begin
+      cas_of[i] = '0;
+      cas_of[i].valid = 1'b1;
+      cas_of[i].cmd   = (line[i].write && (!line[i].partial || stage[i] == StageRmwWr)) ?
+                        CmdWr : CmdRd;
+      cas_of[i].bg = line[i].bg;
+      cas_of[i].ba = line[i].ba;
+      cas_of[i].col = line[i].col;
+      cas_of[i].tag = line_tag(line[i]);
+
+      pa_of[i] = '0;
+      pa_of[i].valid = 1'b1;
+      pa_of[i].cmd = open[i] ? CmdPre : CmdAct;
+      pa_of[i].bg = line[i].bg;
+      pa_of[i].ba = line[i].ba;
+      pa_of[i].row = line[i].row;
+    end
+
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int k = 0; k < CasCands; k++) begin
+        cas_cand_d[r][k]      = cfg_i.rank_hard[r] ? '0 : pick_cand(cas_sel[r][k], cas_of);
+        cas_cand_d[r][k].rank = rank_t'(r);
+        cas_aged_d[r][k]      = ((cas_sel[r][k] & aged) != '0);
+      end
+      for (int k = 0; k < PaCands; k++) begin
+        pa_cand_d[r][k]      = cfg_i.rank_hard[r] ? '0 : pick_cand(pa_sel[r][k], pa_of);
+        pa_cand_d[r][k].rank = rank_t'(r);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_cand_q <= '0;
+      cas_aged_q <= '0;
+      pa_cand_q  <= '0;
+    end else begin
+      cas_cand_q <= cas_cand_d;
+      cas_aged_q <= cas_aged_d;
+      pa_cand_q  <= pa_cand_d;
+    end
+  end
+
+  // ===========================================================================
+  // Candidates towards the arbiter
+  // ===========================================================================
+  // A registered candidate that issued, or whose bank took a PRE, ACT or
+  // PREA, in the previous cycle is dropped here. The arbiter drops those of
+  // the cycle after. The next candidates move up, except behind an aged
+  // candidate or in FCFS order, where a dropped bank stops the rank.
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      cand_t       [CasCands-1:0] cas_keep;
+      cand_t       [ PaCands-1:0] pa_keep;
+      logic                       rank_touched;
+      logic                       stop;
+      int unsigned                n;
+
+      rank_touched = pa_prev_q.valid && (pa_prev_q.rank == rank_t'(r));
+      stop         = 1'b0;
+      for (int k = 0; k < CasCands; k++) begin
+        cand_t c;
+        logic  touched;
+        logic  issued;
+        c = cas_cand_q[r][k];
+        touched = rank_touched && (pa_prev_q.all || (pa_prev_q.bg == c.bg && pa_prev_q.ba == c.ba));
+        issued  = cas_prev_q.valid && (cas_prev_q.rank == rank_t'(r)) &&
+                  (cas_prev_q.write == (c.cmd == CmdWr)) && (cas_prev_q.port == c.tag.port) &&
+                  (cas_prev_q.slot == c.tag.slot) && (cas_prev_q.rmw == c.tag.rmw);
+        if (c.valid && touched && (!SoftReorder || cas_aged_q[r][k])) stop = 1'b1;
+        cas_keep[k]       = c;
+        cas_keep[k].valid = c.valid && !touched && !issued && !stop;
+      end
+      for (int k = 0; k < PaCands; k++) begin
+        cand_t c;
+        c = pa_cand_q[r][k];
+        pa_keep[k] = c;
+        pa_keep[k].valid = c.valid && !(rank_touched &&
+                                        (pa_prev_q.all || (pa_prev_q.bg == c.bg &&
+                                                           pa_prev_q.ba == c.ba)));
+      end
+
+      soft_cas_o[r] = '0;
+      n = 0;
+      for (int k = 0; k < CasCands; k++) begin
+        if (cas_keep[k].valid && n < 2) begin
+          soft_cas_o[r][n] = cas_keep[k];
+          n = n + 1;
+        end
+      end
+      soft_pa_o[r] = '0;
+      n = 0;
+      for (int k = 0; k < PaCands; k++) begin
+        if (pa_keep[k].valid) begin
+          soft_pa_o[r][n] = pa_keep[k];
+          n = n + 1;
+        end
+      end
+    end
+  end
+
+  assign busy_o = ins_valid_q || (valid != '0);
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  // No rank is offered a CAS and a PRE to one bank in the same cycle
+  logic [NumRanks-1:0] cas_pre_clash;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      cas_pre_clash[r] = 1'b0;
+      for (int k = 0; k < CasCands; k++) begin
+        for (int m = 0; m < PaCands; m++) begin
+          if (cas_cand_q[r][k].valid && pa_cand_q[r][m].valid && pa_cand_q[r][m].cmd == CmdPre &&
+              cas_cand_q[r][k].bg == pa_cand_q[r][m].bg &&
+              cas_cand_q[r][k].ba == pa_cand_q[r][m].ba) begin
+            cas_pre_clash[r] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  `VD_ASSERT(a_no_cas_pre_clash, cas_pre_clash == '0, clk_i, rst_ni)
+  `VD_ASSERT_ONEHOT0(a_grant_onehot, grant, clk_i, rst_ni)
+  `VD_ASSERT(a_grant_valid, (grant & ~req_valid_i) == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_rmw_free_busy, (rmw_free & ~rmw_busy_q) == '0, clk_i, rst_ni)
+  `VD_ASSERT(
+      a_soft_rank_only,
+      !(cas_issue_i.valid && cas_issue_i.src == SrcSoft) || !cfg_i.rank_hard[cas_issue_i.rank],
+      clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
+
+  for (genvar r = 0; r < NumRanks; r++) begin : g_out_check
+    `VD_ASSERT_KNOWN(a_cas_known, {soft_cas_o[r][0].valid, soft_cas_o[r][1].valid}, clk_i, rst_ni)
+    `VD_ASSERT_KNOWN(a_pa_known, {soft_pa_o[r][0].valid, soft_pa_o[r][1].valid}, clk_i, rst_ni)
+    `VD_ASSERT(a_cas_kind, !soft_cas_o[r][0].valid || soft_cas_o[r][0].cmd inside {CmdRd, CmdWr},
+               clk_i, rst_ni)
+    `VD_ASSERT(a_pa_kind, !soft_pa_o[r][0].valid || soft_pa_o[r][0].cmd inside {CmdPre, CmdAct},
+               clk_i, rst_ni)
+  end
+
+endmodule
