@@ -186,5 +186,8 @@ module tb_top;
   `include "vd_test_lib.svh"
   `include "vd_tests.svh"
   `include "vd_maint_tests.svh"
+  `include "vd_soft_tests.svh"
+  `include "vd_scrub_tests.svh"
+  `include "vd_bound_tests.svh"
 
 endmodule

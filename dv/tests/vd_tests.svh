@@ -39,7 +39,14 @@ initial begin
     "update_slot":       test_update_slot(1'b0);
     "pd_slot":           test_update_slot(1'b1);
     "init_table":        test_init_table();
-    default:             test_fail($sformatf("unknown test %s", test_name));
+    default: begin
+      bit found;
+      found = 1'b0;
+      if (!found) soft_tests(test_name, found);
+      if (!found) scrub_tests(test_name, found);
+      if (!found) bound_tests(test_name, found);
+      if (!found) test_fail($sformatf("unknown test %s", test_name));
+    end
   endcase
   finish_test();
 end

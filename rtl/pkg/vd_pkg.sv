@@ -172,7 +172,8 @@ package vd_pkg;
   typedef enum logic [1:0] {
     SrcHard  = 2'd0,   // id is the requestor (port)
     SrcSoft  = 2'd1,   // id is the pool entry
-    SrcMaint = 2'd2    // refresh, power, init or commit
+    SrcMaint = 2'd2,   // refresh, power, init or commit
+    SrcScrub = 2'd3    // patrol scrubber in a refresh slot, tag.scrub set
   } src_e;
 
   // Command decided by the back end in one controller cycle
