@@ -82,9 +82,43 @@ def shuf(items, count, seed):
     return [items[int(x)] for x in result.stdout.split()]
 
 
+def relocate():
+    """Follow rows whose line moved; drop rows whose line is gone."""
+    with TABLE.open() as handle:
+        rows = list(csv.DictReader(handle, delimiter="\t"))
+    kept = []
+    for row in rows:
+        path = ROOT / row["file"]
+        lines = [text.strip() for text in path.read_text().splitlines()] if path.exists() else []
+        number = int(row["line"])
+        if 0 < number <= len(lines) and lines[number - 1] == row["old"]:
+            kept.append(row)
+            continue
+        hits = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+        if len(hits) == 1:
+            print(f"{row['id']}: line {number} moved to {hits[0]}")
+            row["line"] = str(hits[0])
+            kept.append(row)
+        elif hits:
+            nearest = min(hits, key=lambda hit: abs(hit - number))
+            print(f"{row['id']}: line {number} moved to {nearest} (nearest of {len(hits)})")
+            row["line"] = str(nearest)
+            kept.append(row)
+        else:
+            print(f"{row['id']}: line gone from {row['file']}, row leaves the table")
+    with TABLE.open("w", newline="") as handle:
+        writer = csv.DictWriter(handle, fieldnames=["id", "file", "line", "old", "new", "test"],
+                                delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(kept)
+
+
 def main():
+    if sys.argv[1:] == ["--relocate"]:
+        relocate()
+        return
     if len(sys.argv) < 3:
-        sys.exit("usage: draw.py COUNT UNIT:TEST [UNIT:TEST ...]")
+        sys.exit("usage: draw.py COUNT UNIT:TEST [UNIT:TEST ...] | draw.py --relocate")
     count = int(sys.argv[1])
     unit_tests = dict(arg.split(":") for arg in sys.argv[2:])
     seed = SEED_FILE.read_text().strip()
