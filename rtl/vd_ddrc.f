@@ -7,6 +7,7 @@ pkg/vd_reg_pkg.sv
 -F units/vd_axi_port.f
 -F units/vd_map.f
 -F units/vd_hcmd.f
+-F units/vd_soft.f
 -F units/vd_timing.f
 -F units/vd_arb.f
 -F units/vd_dp.f

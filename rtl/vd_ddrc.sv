@@ -127,6 +127,8 @@ module vd_ddrc
   logic [NumPorts-1:0]           dram_req_ready;
   logic [NumPorts-1:0]           hard_req_valid;
   logic [NumPorts-1:0]           hard_req_ready;
+  logic [NumPorts-1:0]           soft_req_valid;
+  logic [NumPorts-1:0]           soft_req_ready;
   wbuf_rd_t                      wbuf_rd;
   wbuf_data_t [NumPorts-1:0]     wbuf_data;
   rd_fill_t                      rd_fill;
@@ -169,10 +171,10 @@ module vd_ddrc
       .decerr_o    (decerr_log[p])
     );
 
-    // Hard ports feed the hard front end. Soft ports wait for the soft
-    // scheduler, which is not in this build, so their lines stall here.
+    // Hard ports feed the hard front end, soft ports the soft scheduler
     assign hard_req_valid[p] = dram_req_valid[p] && cfg.port[p].hard;
-    assign dram_req_ready[p] = hard_req_ready[p] && cfg.port[p].hard;
+    assign soft_req_valid[p] = dram_req_valid[p] && !cfg.port[p].hard;
+    assign dram_req_ready[p] = cfg.port[p].hard ? hard_req_ready[p] : soft_req_ready[p];
   end
 
   // ===========================================================================
@@ -199,15 +201,71 @@ module vd_ddrc
   );
 
   // ===========================================================================
-  // Arbiter and timing state
+  // Soft scheduler
   // ===========================================================================
+  cand_t [NumRanks-1:0][1:0]     pool_cas;
+  cand_t [NumRanks-1:0][1:0]     pool_pa;
+  logic [NumRanks-1:0]           soft_busy;
+
+  vd_soft u_soft (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_core_n),
+    .cfg_i        (cfg),
+    .req_i        (dram_req),
+    .req_valid_i  (soft_req_valid),
+    .req_ready_o  (soft_req_ready),
+    .soft_cas_o   (pool_cas),
+    .soft_pa_o    (pool_pa),
+    .cas_issue_i  (cas_issue),
+    .pa_issue_i   (pa_issue),
+    .rmw_done_i   (rmw_done),
+    .busy_o       (soft_busy)
+  );
+
+  // Soft lines waiting at a map, by rank
+  logic [NumRanks-1:0]           soft_waiting;
+
+  always_comb begin
+    soft_waiting = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (soft_req_valid[p]) soft_waiting[dram_req[p].rank] = 1'b1;
+    end
+  end
+
+  // ===========================================================================
+  // Scrub and soft candidates
+  // ===========================================================================
+  // A rank in its scrub phase takes the scrubber's candidates at index 0,
+  // whatever its role, and offers nothing at index 1.
+  logic [NumRanks-1:0]           scrub_mode;
+  cand_t                         scrub_cas;
+  cand_t                         scrub_pa;
   cand_t [NumRanks-1:0][1:0]     soft_cas;
   cand_t [NumRanks-1:0][1:0]     soft_pa;
-  logic                          rd_block;
 
-  // No soft scheduler in this build
-  assign soft_cas = '0;
-  assign soft_pa  = '0;
+  // Patrol scrubber not built yet
+  assign scrub_mode = '0;
+  assign scrub_cas  = '0;
+  assign scrub_pa   = '0;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      if (scrub_mode[r]) begin
+        soft_cas[r][0] = scrub_cas;
+        soft_pa[r][0]  = scrub_pa;
+        soft_cas[r][1] = '0;
+        soft_pa[r][1]  = '0;
+      end else begin
+        soft_cas[r] = pool_cas[r];
+        soft_pa[r]  = pool_pa[r];
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Arbiter and timing state
+  // ===========================================================================
+  logic                          rd_block;
 
   // ===========================================================================
   // Init player
@@ -282,7 +340,7 @@ module vd_ddrc
     .maint_o      (ref_maint),
     .maint_ack_i  (ref_ack),
     .hold_o       (ref_hold),
-    .soft_busy_i  ('0),
+    .soft_busy_i  (soft_busy),
     .dfi_i        (dfi_i),
     .ctrlupd_req_o(ref_ctrlupd_req),
     .phyupd_ack_o (ref_phyupd_ack),
@@ -305,9 +363,10 @@ module vd_ddrc
   logic                          lp_active;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // Work of a rank: a line at a hard port's map or a request in the front end
+  // Work of a rank: a line at a port's map, a request in the hard front end
+  // or an entry in the pool
   always_comb begin
-    rank_pending = '0;
+    rank_pending = soft_busy | soft_waiting;
     for (int p = 0; p < NumPorts; p++) begin
       if (cfg.port[p].enable && cfg.port[p].hard && (hard_busy[p] || hard_req_valid[p])) begin
         rank_pending[cfg.port[p].rank] = 1'b1;
@@ -413,7 +472,7 @@ module vd_ddrc
   // ===========================================================================
   // Quiesce
   // ===========================================================================
-  assign drained = (&port_idle) && !(|hard_busy) && dp_idle && ref_idle;
+  assign drained = (&port_idle) && !(|hard_busy) && !(|soft_busy) && dp_idle && ref_idle;
 
   `VD_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
   `VD_ASSERT(a_hard_cas_on_hard_rank,

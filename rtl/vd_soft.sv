@@ -32,7 +32,8 @@ module vd_soft
     /* verilator lint_on UNUSEDSIGNAL */
     input rmw_done_t rmw_done_i,
 
-    output logic busy_o
+    // Ranks with an entry in the pool
+    output logic [NumRanks-1:0] busy_o
 );
 
   // ===========================================================================
@@ -517,7 +518,11 @@ module vd_soft
     end
   end
 
-  assign busy_o = ins_valid_q || (valid != '0);
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      busy_o[r] = (ins_valid_q && ins_line_q.rank == rank_t'(r)) || ((valid & rank_is[r]) != '0);
+    end
+  end
 
   // ===========================================================================
   // Assertions

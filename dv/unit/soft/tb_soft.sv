@@ -88,7 +88,7 @@ module tb_soft;
   issue_t                               arb_cas;
   issue_t                               arb_pa;
   rmw_done_t                            rmw_done;
-  logic                                 busy;
+  logic             [NumRanks-1:0]      busy;
   logic                                 use_arb;
 
   vd_soft u_dut (
@@ -748,9 +748,9 @@ module tb_soft;
       if (cas_issue.valid) check_cas();
       if (pa_issue.valid) check_pa();
       if (rmw_done.valid) check_rmw_done();
-      if (!busy) begin
-        foreach (inflight[s]) begin
-          if (inflight[s].taken < cycle) fail($sformatf("idle with line %0d in flight", s));
+      foreach (inflight[s]) begin
+        if (!busy[inflight[s].rank] && inflight[s].taken < cycle) begin
+          fail($sformatf("rank %0d idle with line %0d in flight", inflight[s].rank, s));
           break;
         end
       end
@@ -807,11 +807,11 @@ module tb_soft;
     int unsigned waited;
     traffic_on = 1'b0;
     waited     = 0;
-    while ((inflight.size() > 0 || busy) && waited < DrainLimit) begin
+    while ((inflight.size() > 0 || busy != '0) && waited < DrainLimit) begin
       @(posedge clk);
       waited++;
     end
-    if (inflight.size() > 0 || busy) begin
+    if (inflight.size() > 0 || busy != '0) begin
       fail($sformatf("%0d lines still in flight after the drain", inflight.size()));
     end
     repeat (4) @(posedge clk);
