@@ -1282,6 +1282,8 @@ CAS, and the pipeline of section 11.8 allows it. Constraints caused by other
 requestors (tRRD, tFAW, tCCD, tWTR, tRTW) and the data bus do not affect
 activeness. For each active head the timing tracker knows the earliest DRAM
 clock at which it is legal and, for a CAS, the earliest start of its data.
+Every decided CAS carries the row it accesses in cas_issue_o.row, for hard,
+soft and scrub CAS alike.
 
 11.3 Level 3
 ------------
@@ -1299,6 +1301,15 @@ Each hard rank has two queues of its requestors:
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
 scheduler (section 15.1).
+
+While scrub_i of the arbiter is set for a rank, the rank takes its candidates
+from the patrol scrubber (section 15.2) instead, whatever its role. The
+maintenance hold of the refresh slot does not stop these candidates, and
+every command issued from them carries source SrcScrub and the scrubber's
+tag. Maintenance commands of the rank keep their place, and levels 2 and 1
+treat the rank as any other. Hard requestors of the rank follow the
+scrubber's PRE and ACT commands in their own banks, so their next command
+matches the bank state after the scrub.
 
 11.4 Level 2 CAS
 ----------------

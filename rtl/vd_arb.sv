@@ -25,6 +25,7 @@ module vd_arb
     input  cand_t      [     Ranks-1:0][1:0] soft_pa_i,
     input  maint_req_t [     Ranks-1:0]      maint_i,
     input  logic       [     Ranks-1:0]      hold_i,
+    input  logic       [     Ranks-1:0]      scrub_i,
     output logic       [     Ranks-1:0]      maint_ack_o,
     input  logic                             rd_block_i,
 
@@ -219,20 +220,20 @@ module vd_arb
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       for (int k = 0; k < 2; k++) begin
-        if (cfg_i.rank_hard[r]) begin
+        if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
           cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
           pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_i, hard_eval);
         end else begin
           cas_slot_d[r][k]       = '0;
           cas_slot_d[r][k].valid = soft_cas_i[r][k].valid && is_cas(soft_cas_i[r][k].cmd);
-          cas_slot_d[r][k].src   = SrcSoft;
+          cas_slot_d[r][k].src   = scrub_i[r] ? SrcScrub : SrcSoft;
           cas_slot_d[r][k].cmd   = soft_cas_i[r][k].cmd;
           cas_slot_d[r][k].bg    = soft_cas_i[r][k].bg;
           cas_slot_d[r][k].ba    = soft_cas_i[r][k].ba;
           cas_slot_d[r][k].eval  = soft_cas_eval[r][k];
           pa_slot_d[r][k]        = '0;
           pa_slot_d[r][k].valid  = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
-          pa_slot_d[r][k].src    = SrcSoft;
+          pa_slot_d[r][k].src    = scrub_i[r] ? SrcScrub : SrcSoft;
           pa_slot_d[r][k].cmd    = soft_pa_i[r][k].cmd;
           pa_slot_d[r][k].bg     = soft_pa_i[r][k].bg;
           pa_slot_d[r][k].ba     = soft_pa_i[r][k].ba;
@@ -260,7 +261,11 @@ module vd_arb
       maint_slot_q <= maint_slot_d;
       for (int r = 0; r < Ranks; r++) begin
         for (int k = 0; k < 2; k++) begin
-          soft_cas_q[r][k] <= '{row: '0, col: soft_cas_i[r][k].col, tag: soft_cas_i[r][k].tag};
+          soft_cas_q[r][k] <= '{
+              row: soft_cas_i[r][k].row,
+              col: soft_cas_i[r][k].col,
+              tag: soft_cas_i[r][k].tag
+          };
           soft_pa_q[r][k]  <= '{row: soft_pa_i[r][k].row, col: '0, tag: '0};
         end
       end
@@ -281,7 +286,7 @@ module vd_arb
   phase_mask_t cas_mask     [Ranks];
   slot_t       cas_pick_slot[Ranks];
 
-  logic [Ranks-1:0] pa_has, pa_maint, pa_alt;
+  logic [Ranks-1:0] pa_has, pa_maint, pa_alt, pa_held;
   phase_mask_t pa_mask     [Ranks];
   slot_t       pa_pick_slot[Ranks];
 
@@ -327,7 +332,7 @@ module vd_arb
         follow_phase = bus[1][wr];
 
         mask[k] = slot.eval.mask & phase_from(effect_phase) & phase_from(bus_phase);
-        usable[k] = live[k] && !hold_i[r] && !(rd_block_i && !wr);
+        usable[k] = live[k] && !(hold_i[r] && slot.src != SrcScrub) && !(rd_block_i && !wr);
         follow[k] = usable[k] && follow_ok[wr] && (slot.eval.early <= follow_phase) &&
                     (effect_phase <= follow_phase);
       end
@@ -368,6 +373,8 @@ module vd_arb
 
       // A maintenance request takes the rank's place. It waits out a cycle
       // after any command of its rank, whose limits the slot does not hold.
+      // Scrub candidates pass the hold, which only stops normal traffic.
+      pa_held[r]      = hold_i[r] && (pa_slot_q[r][0].src != SrcScrub);
       pa_maint[r]     = maint_slot_q[r].valid;
       pa_alt[r]       = 1'b0;
       pa_pick_slot[r] = pa_slot_q[r][0];
@@ -375,11 +382,11 @@ module vd_arb
       if (pa_maint[r]) begin
         if (!prev_cas_here[r] && !prev_pa_here[r]) pa_mask[r] = maint_slot_q[r].eval.mask;
       end else if (pa_legal[0] != '0) begin
-        if (!hold_i[r]) pa_mask[r] = pa_legal[0];
+        if (!pa_held[r]) pa_mask[r] = pa_legal[0];
       end else begin
         pa_alt[r]       = 1'b1;
         pa_pick_slot[r] = pa_slot_q[r][1];
-        if (!hold_i[r]) pa_mask[r] = pa_legal[1];
+        if (!pa_held[r]) pa_mask[r] = pa_legal[1];
       end
       pa_has[r] = (pa_mask[r] != '0);
     end
@@ -516,10 +523,12 @@ module vd_arb
       cas_issue.ba    = cas_pick_slot[cas_rank].ba;
       cas_issue.src   = cas_pick_slot[cas_rank].src;
       if (cas_pick_slot[cas_rank].src == SrcHard) begin
+        cas_issue.row = hard_i[cas_req].row;
         cas_issue.col = hard_i[cas_req].col;
         cas_issue.tag = hard_i[cas_req].tag;
         cas_issue.id  = PoolIdxWidth'(cas_req);
       end else begin
+        cas_issue.row = soft_cas_q[cas_rank][cas_alt[cas_rank]].row;
         cas_issue.col = soft_cas_q[cas_rank][cas_alt[cas_rank]].col;
         cas_issue.tag = soft_cas_q[cas_rank][cas_alt[cas_rank]].tag;
       end
@@ -591,8 +600,14 @@ module vd_arb
              rst_ni)
   `VD_ASSERT(a_no_pa_to_cas_bank, !pa_on_cas_bank, clk_i, rst_ni)
   `VD_ASSERT(a_cas_is_cas, !cas_issue.valid || is_cas(cas_issue.cmd), clk_i, rst_ni)
-  `VD_ASSERT(a_hold_cas, !(cas_issue.valid && hold_i[cas_issue.rank]), clk_i, rst_ni)
-  `VD_ASSERT(a_hold_pa, !(pa_issue.valid && pa_issue.src != SrcMaint && hold_i[pa_issue.rank]),
+  `VD_ASSERT(a_hold_cas,
+             !(cas_issue.valid && cas_issue.src != SrcScrub && hold_i[cas_issue.rank]), clk_i,
+             rst_ni)
+  `VD_ASSERT(a_hold_pa,
+             !(pa_issue.valid && !(pa_issue.src inside {SrcMaint, SrcScrub}) &&
+               hold_i[pa_issue.rank]),
+             clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_src, !(cas_issue.valid && cas_issue.src == SrcScrub) || cas_issue.tag.scrub,
              clk_i, rst_ni)
   `VD_ASSERT(a_rd_block, !(cas_issue.valid && cas_issue.cmd == CmdRd && rd_block_i), clk_i, rst_ni)
   `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_o, clk_i, rst_ni)

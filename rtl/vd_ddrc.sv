@@ -349,6 +349,7 @@ module vd_ddrc
     .soft_pa_i    (soft_pa),
     .maint_i      (pwr_maint),
     .hold_i       (pwr_hold),
+    .scrub_i      ('0),
     .maint_ack_o  (maint_ack),
     .rd_block_i   (rd_block),
     .cas_issue_o  (cas_issue),

@@ -88,6 +88,18 @@ module vd_hcmd_req
                     (pa_issue_i.rank == req_i.rank);
   assign rmw_done_own = rmw_done_i.valid && (rmw_done_i.idx == RmwIdxWidth'(PortId));
 
+  // The scrubber may open and close rows in the port's bank during a refresh
+  // slot, so a foreign PRE or ACT there moves the bank state like our own.
+  logic foreign_pre;
+  logic foreign_act;
+
+  assign foreign_pre = pa_issue_i.valid && !pa_pop && (pa_issue_i.cmd == CmdPre) &&
+                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
+                       (pa_issue_i.ba == req_q.ba);
+  assign foreign_act = pa_issue_i.valid && !pa_pop && (pa_issue_i.cmd == CmdAct) &&
+                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
+                       (pa_issue_i.ba == req_q.ba);
+
   // ===========================================================================
   // Data end after a CAS
   // ===========================================================================
@@ -113,14 +125,23 @@ module vd_hcmd_req
   // Bank state of a new request
   // ===========================================================================
   // The request type counts the commands decided before this cycle, while the
-  // command sequence also sees a PREA decided in it.
+  // command sequence also sees a PREA, or a scrub PRE or ACT, decided in it.
   bank_e bank_new;
   logic  open_new;
 
   assign open_new = lookup_open_i && (lookup_row_i == req_i.row);
 
+  logic pa_on_new;
+
+  assign pa_on_new = pa_issue_i.valid && (pa_issue_i.rank == req_i.rank) &&
+                     (pa_issue_i.bg == req_i.bg) && (pa_issue_i.ba == req_i.ba);
+
   always_comb begin
-    if (prea_new || !lookup_open_i) begin
+    if (prea_new || (pa_on_new && pa_issue_i.cmd == CmdPre)) begin
+      bank_new = BankClosed;
+    end else if (pa_on_new && pa_issue_i.cmd == CmdAct) begin
+      bank_new = (pa_issue_i.row == req_i.row) ? BankHit : BankMiss;
+    end else if (!lookup_open_i) begin
       bank_new = BankClosed;
     end else if (open_new) begin
       bank_new = BankHit;
@@ -147,8 +168,11 @@ module vd_hcmd_req
     if (pa_pop) begin
       bank_d = (head_q.cmd == CmdAct) ? BankHit : BankClosed;
     end
-    if (prea_held) begin
+    if (prea_held || foreign_pre) begin
       bank_d = BankClosed;
+    end
+    if (foreign_act) begin
+      bank_d = (pa_issue_i.row == req_q.row) ? BankHit : BankMiss;
     end
 
     unique case (state_q)
@@ -280,10 +304,7 @@ module vd_hcmd_req
   assign pa_matches_head = (pa_issue_i.cmd == head_q.cmd) && (pa_issue_i.rank == head_q.rank) &&
                            (pa_issue_i.bg == head_q.bg) && (pa_issue_i.ba == head_q.ba) &&
                            (pa_issue_i.cmd != CmdAct || pa_issue_i.row == head_q.row);
-  assign foreign_cmd = pa_issue_i.valid && !pa_pop &&
-                       (pa_issue_i.cmd == CmdAct || pa_issue_i.cmd == CmdPre) &&
-                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
-                       (pa_issue_i.ba == req_q.ba);
+  assign foreign_cmd = (foreign_pre || foreign_act) && (pa_issue_i.src != SrcScrub);
 
   `VD_ASSERT_KNOWN(a_head_valid_known, head_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
@@ -295,5 +316,6 @@ module vd_hcmd_req
   `VD_ASSERT(a_rmw_done_expected, !rmw_done_own || state_q == StRmwWait, clk_i, rst_ni)
   `VD_ASSERT(a_head_cas_bank_hit, !head_cas || bank_q == BankHit, clk_i, rst_ni)
   `VD_ASSERT(a_no_foreign_cmd, !(busy_o && foreign_cmd), clk_i, rst_ni)
+  `VD_ASSERT(a_no_cas_in_scrub, !(cas_pop && (foreign_pre || foreign_act)), clk_i, rst_ni)
 
 endmodule

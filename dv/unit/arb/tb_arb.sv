@@ -46,6 +46,7 @@ module tb_arb;
       .soft_pa_i  (soft_pa),
       .maint_i    (maint),
       .hold_i     (hold),
+      .scrub_i    ('0),
       .maint_ack_o(maint_ack),
       .rd_block_i (rd_block),
       .cas_issue_o(cas_issue),

@@ -133,6 +133,7 @@ module tb_soft;
       .soft_pa_i  (soft_pa),
       .maint_i    (maint),
       .hold_i     ('0),
+      .scrub_i    ('0),
       .maint_ack_o(maint_ack),
       .rd_block_i (1'b0),
       .cas_issue_o(arb_cas),
