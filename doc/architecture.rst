@@ -107,7 +107,7 @@ the skid alone. A disabled port runs as usual and its map rejects every line,
 so each transfer still gets a response. Hard requests go to vd_hcmd. In this
 release soft requests stall at the map output, because vd_soft is not present.
 
-vd_hcmd accepts a port's line when the port has no request in the back end,
+vd_hcmd accepts a port's line when the port has no command left in the back end,
 pulses the start trace, and looks up the open row of the target bank in the
 port's table. It then presents the head of the port's command sequence (PRE,
 ACT, CAS, or the RMW read and write) to vd_arb as a registered candidate. It
@@ -117,10 +117,11 @@ one cycle after it issued, because its level 3 slots may still hold the old
 command, so the requestor's next command can be decided three cycles after the
 previous one. A new request or a stored RMW line can have its command decided
 two cycles later. The request ends at the last data beat of its last CAS.
-In the cycle after the decision a counter is loaded with
-CmdDelay - 1 + floor((p + L + 3) / 4) from the registered phase, which keeps
-the phase off the adder, and the request ends when it reaches zero. The next
-line is accepted in the following cycle. A partial write presents its write
+In the cycle after that decision the latency is computed as the elapsed count
+plus CmdDelay - 1 + floor((p + L + 3) / 4) from the registered phase, which
+keeps the phase off the adder, and the next line can be accepted in the same
+cycle. The requestor's own constraints in vd_timing hold the new request's
+CAS until the old data is through. A partial write presents its write
 only after vd_dp reports the old line stored in the RMW entry of its port.
 
 The open row table follows every decided PRE, ACT and PREA one cycle late,

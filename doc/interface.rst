@@ -1228,7 +1228,7 @@ other relations, so firmware must keep to them.
      - A line fills the data bus for one cycle
    * - tRRD_S <= tRRD_L <= 2 tRRD_S
      - ACT term of the bound (section 12.3)
-   * - 4 tRRD_S <= tFAW <= tRCD + CWL + 16
+   * - 4 tRRD_S <= tFAW <= tRCD + tRP + 9
      - tFAW never holds a hard ACT (section 12.3)
    * - tWTR_S <= tWTR_L
      - Write-to-read spacing
@@ -1262,11 +1262,16 @@ line, then the write of the merged line to the same row. The write is offered
 only once the data path has stored the old line (section 11.8), and it is
 dropped when that read is uncorrectable or lost (section 7).
 
-The next line of a port is accepted no earlier than the cycle after the last
-data beat of the current request's last CAS is on the DRAM bus, that is in
-cycle E + 1 or later, with E from section 12.1. A request whose RMW write is
-withdrawn ends when the withdrawal is known and is not measured, and the next
-line may be accepted from the following cycle. A PREA closes all rows of its
+The next line of a port can be accepted from the cycle after the decision of
+the current request's last CAS, while that CAS's data is still to come. The
+requestor then has no command of the old request left, so each requestor has
+at most one request with commands at the back end. The new request's commands
+are held by the old request's constraints on the requestor (section 11.2),
+which keep its data after the old data on the bus. The old request keeps its
+own end E of section 12.1, and its latency is reported in the cycle after
+that decision. A request whose RMW write is withdrawn ends when the
+withdrawal is known and is not measured, and the next line may be accepted
+from the following cycle. A PREA closes all rows of its
 rank, and the next request to a closed bank issues an ACT first. This holds
 also for a PREA decided in the cycle the request is accepted.
 
@@ -1458,8 +1463,9 @@ The bound of a request of rank r depends on these inputs:
 The bound is the reference document's per-type analysis (its sections on
 arbitration rules and worst-case analysis) carried over to the rules of
 section 11. It adds the DDR4 bank-group constraints, 1:4 phase placement, the
-fixed pipeline, the read latency learning and the level 2 CAS rule as built,
-in which a rank that cannot follow keeps its turn. It holds for any traffic
+fixed pipeline, the read latency learning, the level 2 CAS rule as built,
+in which a rank that cannot follow keeps its turn, and the acceptance of a
+port's next line right after its last CAS decision (section 11.1). It holds for any traffic
 of the other ports and ranks, and does not hold while a loss of read
 synchronisation is recovered.
 
@@ -1512,9 +1518,15 @@ table below, and the reasoning behind them follows.
    * - W_act
      - M (tRRD_L + tRRD_S - 1 + W_pa)
      - Wait of an active ACT
-   * - P_own
-     - max(tWR, tRTP - CL - 4, tRAS - tRCD - CWL - 4)
-     - Bank recovery after the previous request
+   * - O_rd
+     - max(CL + 4, CWL + 4 + tWTR_L)
+     - Spacing of a read after the previous request's last CAS
+   * - O_wr
+     - max(CL + 4, tRTW, CWL + 4)
+     - Spacing of a write after the previous request's last CAS
+   * - P_rec
+     - max(CWL + 4 + tWR, tRTP, tRAS - tRCD)
+     - Bank recovery after the previous request's last CAS
    * - P_act
      - max(tRP, tRC - tRAS)
      - PRE to ACT of the bank
@@ -1546,14 +1558,21 @@ which gives W_pa. An active PRE is always legal, so it waits only for the at
 most M - 1 entries ahead of it. An active ACT is held at most M times by tRRD
 windows, each at most tRRD_L + tRRD_S - 1 long because tRRD_L <= 2 tRRD_S
 allows one passing ACT per window, and waits at most M times for level 2.
-Two ACTs of one requestor are at least tRCD + CWL + 16 apart (the CAS, its
-data and CmdDelay come between them), so the relation on tFAW allows one ACT
-per requestor in any tFAW window. With at most four requestors, no fourth ACT
+Outside the refresh and update slots, two ACTs of one requestor are at least
+tRCD + tRP + 9 apart, because the CAS of the first request, the acceptance of
+the next line, the event gap and a PRE come between them. The relation on
+tFAW therefore allows one ACT per requestor in any tFAW window. After a slot,
+T_a2d of section 12.5 counts tFAW in full. With at most four requestors, no fourth ACT
 can then block the ACT of the request.
 
-P_own covers the previous request of the same requestor, which ended at least
-K cycles of decision time before S: its write recovery, its read to
-precharge time and the tRAS of its ACT. T_learn covers one read latency
+The previous request of the same requestor decided its last CAS in cycle
+S - 1 at the latest, so on clock 4 S - 1 or earlier. Its data may still be
+ahead when the new request starts. The requestor's own constraints hold the
+new CAS for O_rd or O_wr after that CAS, which keeps the new burst behind the
+old one and covers the write-to-read time of the requestor's own write. A
+PRE of the new request to the same bank waits P_rec after it for write
+recovery, the read to precharge time and the tRAS of the ACT, which came at
+least tRCD before that CAS. T_learn covers one read latency
 learning (section 9.5), which holds every read, and through FCFS the writes
 queued behind a read, once after each reset.
 
@@ -1564,16 +1583,22 @@ The CAS of a request is offered at most A clocks after the start of cycle S,
 and its data starts at most X clocks after the start of cycle S, both in
 clocks of decision time. A CAS decided in cycle t on phase p starts its data
 at clock 4t + p + L, so the E of section 12.1 is at most
-S + K + floor((X + 3) / 4), which gives the bounds below.
+S + K + floor((X + 3) / 4), which gives the bounds below. A command that
+becomes legal d clocks after clock 4 S - 1 is active from a cycle that starts
+at most 4 floor((d - 1) / 4) clocks after the start of cycle S, which gives
+A_own and A_pre.
 
 ::
 
-   open:    A = 4 V
-   close:   A = max(4 V, P_own - 4 K) + W_pre + max(P_act, 4 G)
-                + W_act + max(tRCD, 4 G)
+   A_own_x = 4 floor((O_x - 1) / 4)
+   A_pre   = 4 floor((P_rec - 1) / 4)
 
-   X_rd    = A + CL + 3 + C_rd
-   X_wr    = A + CL + 3 + C_wr
+   open:    A_x = max(4 V, A_own_x)
+   close:   A_x = max(max(4 V, A_pre) + W_pre + max(P_act, 4 G)
+                      + W_act + max(tRCD, 4 G), A_own_x)
+
+   X_rd    = A_rd + CL + 3 + C_rd
+   X_wr    = A_wr + CL + 3 + C_wr
    bound   = floor((X_x + 3) / 4) + K + T_learn          cycles
 
 A partial write adds its write to the bound of its RMW read:
@@ -1584,8 +1609,9 @@ A partial write adds its write to the bound of its RMW read:
    X_pw    = 4 (t_rd + T_rmw) + CL + 3 + C_wr
    bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
 
-Here X_rd uses the A of the open or close type, and t_rd bounds the decision
-cycle of the RMW read. The bound in nanoseconds is the bound in cycles times
+Here X_rd uses the A_rd of the open or close type, and t_rd bounds the
+decision cycle of the RMW read. The write then waits for its own RMW read by
+T_rmw, which is longer than O_wr. The bound in nanoseconds is the bound in cycles times
 2.5.
 
 12.5 Maintenance terms
@@ -1715,10 +1741,18 @@ values below, in nCK unless marked.
      - 39
      - C_rd, C_wr
      - 430, 402
-     - P_own
-     - 24
-     - A open, close
-     - 8, 146
+     - P_rec
+     - 48
+     - O_rd, O_wr
+     - 36, 26
+   * - A_own_rd, A_own_wr
+     - 32, 24
+     - A_pre
+     - 44
+     - A_rd, A_wr open
+     - 32, 24
+     - A_rd, A_wr close
+     - 178, 178
 
 The bounds of section 12.4 for ports 0 to 5 follow from them and are given
 below. Ports 6 and 7 are soft and have no bound.
@@ -1735,19 +1769,19 @@ below. Ports 6 and 7 are soft and have no bound.
      - Open partial write
      - Close partial write
    * - Bound in cycles
-     - 134
-     - 169
-     - 127
-     - 162
-     - 255
-     - 289
+     - 140
+     - 177
+     - 131
+     - 170
+     - 261
+     - 297
    * - Bound in ns
-     - 335.0
-     - 422.5
-     - 317.5
-     - 405.0
-     - 637.5
-     - 722.5
+     - 350.0
+     - 442.5
+     - 327.5
+     - 425.0
+     - 652.5
+     - 742.5
 
 The largest term is the CAS wait. A rank whose candidate cannot follow keeps
 its turn for up to 4 + tWTR_L + CL after its last write, and each of the
@@ -1780,7 +1814,7 @@ maintenance terms take the values below, in cycles.
      - 9
 
 The complete bounds of ports 0 to 5 are then as follows, in cycles. The
-largest, 1179 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
+largest, 1187 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
 W = 390.
 
 .. list-table:: Complete bound of each hard port of map h3s1
@@ -1793,35 +1827,35 @@ W = 390.
      - ZQ_EN clear, PD_EN clear
      - ZQ_EN clear, PD_EN set
    * - Open read
+     - 1008
+     - 1030
+     - 972
+     - 994
+   * - Close read
+     - 1045
+     - 1067
+     - 1009
+     - 1031
+   * - Open write
+     - 999
+     - 1021
+     - 963
+     - 985
+   * - Close write
+     - 1038
+     - 1060
      - 1002
      - 1024
-     - 966
-     - 988
-   * - Close read
-     - 1037
-     - 1059
-     - 1001
-     - 1023
-   * - Open write
-     - 883
-     - 905
-     - 847
-     - 869
-   * - Close write
-     - 918
-     - 940
-     - 882
-     - 904
    * - Open partial write
-     - 1123
-     - 1145
-     - 1087
-     - 1109
+     - 1129
+     - 1151
+     - 1093
+     - 1115
    * - Close partial write
-     - 1157
-     - 1179
-     - 1121
-     - 1143
+     - 1165
+     - 1187
+     - 1129
+     - 1151
 
 With LP_EN set, T_pd grows by max(LP_WAKEUP_CYCLES + 2, 4) and T_slot(r) by
 LP_WAKEUP_CYCLES for every rank with PD_EN set. When the PHY never asks for

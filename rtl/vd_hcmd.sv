@@ -133,7 +133,8 @@ module vd_hcmd
   // ===========================================================================
   // Latency events
   // ===========================================================================
-  // Data bursts never overlap on the bus, so at most one requestor ends in a
+  // A request reports its latency in the cycle after its last CAS decision,
+  // and one CAS is decided per cycle, so at most one requestor ends in a
   // cycle. The lowest port wins if that is ever broken.
   lat_event_t lat_d;
 

@@ -44,8 +44,7 @@ module vd_hcmd_req
   typedef enum logic [1:0] {
     StIdle,
     StCmd,
-    StRmwWait,
-    StData
+    StRmwWait
   } state_e;
 
   typedef enum logic [1:0] {
@@ -104,18 +103,20 @@ module vd_hcmd_req
   // Data end after a CAS
   // ===========================================================================
   // The last beat of a CAS on phase p ends (p + CL|CWL + 4) nCK after the start
-  // of its DFI cycle, which is CmdDelay cycles after the decision. The request
-  // ends in the cycle holding that beat and a new one is taken in the cycle
-  // after. The count is loaded one cycle after the decision from the
-  // registered phase, to keep the arbiter's late phase off this adder.
+  // of its DFI cycle, which is CmdDelay cycles after the decision. The next
+  // line is taken from the cycle after the last CAS decision, so the latency
+  // is computed then from the registered phase instead of counted down to the
+  // end. The remaining count only keeps the port busy until its data is over.
   logic   [RemainWidth-1:0] remain_phase[NumPhases];
   logic   [RemainWidth-1:0] remain_now;
   logic   [            8:0] data_lat;
   phase_t                   cas_phase_q;
   logic data_first_q, data_first_d;
+  logic   [           16:0] latency_sum;
 
-  assign data_lat   = {1'b0, step_write_q ? cwl_i : cl_i};
-  assign remain_now = data_first_q ? remain_phase[cas_phase_q] : remain_q;
+  assign data_lat    = {1'b0, step_write_q ? cwl_i : cl_i};
+  assign remain_now  = remain_phase[cas_phase_q];
+  assign latency_sum = {1'b0, elapsed_q} + 17'(remain_now);
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_remain
     assign remain_phase[p] = RemainWidth'((data_lat + 9'(p + 3)) >> 2) + RemainWidth'(CmdDelay - 1);
@@ -160,7 +161,10 @@ module vd_hcmd_req
     rmw_d        = rmw_q;
     step_write_d = step_write_q;
     kind_d       = kind_q;
-    remain_d     = remain_q;
+    remain_d     = data_first_q ? remain_now : remain_q;
+    if (!data_first_q && remain_q != '0) begin
+      remain_d = remain_q - 1'b1;
+    end
     data_first_d = 1'b0;
     elapsed_d    = (elapsed_q == CyclesMax) ? elapsed_q : elapsed_q + 16'd1;
 
@@ -193,7 +197,7 @@ module vd_hcmd_req
           if (rmw_q && !step_write_q) begin
             state_d = StRmwWait;
           end else begin
-            state_d      = StData;
+            state_d      = StIdle;
             data_first_d = 1'b1;
           end
         end
@@ -207,13 +211,6 @@ module vd_hcmd_req
             state_d      = StCmd;
             step_write_d = 1'b1;
           end
-        end
-      end
-
-      StData: begin
-        remain_d = remain_now - 1'b1;
-        if (remain_now == '0) begin
-          state_d = StIdle;
         end
       end
 
@@ -281,11 +278,11 @@ module vd_hcmd_req
   // ===========================================================================
   assign req_ready_o = (state_q == StIdle);
   assign start_o     = req_valid_i && req_ready_o;
-  assign busy_o      = (state_q != StIdle);
+  assign busy_o      = (state_q != StIdle) || data_first_q || (remain_q != '0);
   assign head_o      = head_q;
-  assign done_o      = (state_q == StData) && (remain_now == '0);
+  assign done_o      = data_first_q;
   assign kind_o      = kind_q;
-  assign cycles_o    = elapsed_q;
+  assign cycles_o    = (elapsed_q == CyclesMax || latency_sum[16]) ? CyclesMax : latency_sum[15:0];
 
   // ===========================================================================
   // Assertions

@@ -23,8 +23,7 @@ module tb_hcmd;
   typedef enum int {
     TbIdle,
     TbCmd,
-    TbRmwWait,
-    TbData
+    TbRmwWait
   } tb_state_e;
 
   // ===========================================================================
@@ -81,7 +80,7 @@ module tb_hcmd;
   bit                         cur_rmw          [NumPorts];
   bit                         cur_step_write   [NumPorts];
   int unsigned                cur_start        [NumPorts];
-  int unsigned                cur_end          [NumPorts];
+  longint                     cur_end          [NumPorts];
   req_type_e                  cur_kind         [NumPorts];
   int                         rmw_due          [NumPorts];
   bit                         rmw_unc          [NumPorts];
@@ -371,7 +370,7 @@ module tb_hcmd;
                "port %0d ready %b, model %b (state %s)", p, req_ready[p], ready_exp[p], st[p].name()
                ));
         end
-        if (busy[p] !== !ready_exp[p]) begin
+        if (busy[p] !== (!ready_exp[p] || longint'(cycle) <= cur_end[p])) begin
           fail($sformatf("port %0d busy %b", p, busy[p]));
         end
         want = expected_head(p);
@@ -453,8 +452,19 @@ module tb_hcmd;
           rmw_due[p] = int
               '(data_end(cycle, cas_issue.phase, 1'b0) + 1 + RmwStoreDelay + $urandom_range(3, 0));
         end else begin
-          st[p]      = TbData;
-          cur_end[p] = data_end(cycle, cas_issue.phase, cur_step_write[p]);
+          // The next line is taken from the next cycle, while the data of
+          // this one is still ahead. The latency is reported a cycle later.
+          lat_event_t e;
+          st[p]      = TbIdle;
+          cur_end[p] = longint'(data_end(cycle, cas_issue.phase, cur_step_write[p]));
+          e          = '0;
+          e.valid    = 1'b1;
+          e.port     = port_t'(p);
+          e.kind     = cur_kind[p];
+          e.cycles   = 16'(cur_end[p] - longint'(cur_start[p]));
+          if (lat_expect.exists(cycle + 2)) fail("two requests end in one cycle");
+          lat_expect[cycle+2] = e;
+          completed[p]++;
         end
       end
 
@@ -493,21 +503,6 @@ module tb_hcmd;
         end
       end
 
-      // requests whose data ends in this cycle
-      for (int p = 0; p < NumHard; p++) begin
-        if (st[p] == TbData && cur_end[p] == cycle) begin
-          lat_event_t e;
-          e        = '0;
-          e.valid  = 1'b1;
-          e.port   = port_t'(p);
-          e.kind   = cur_kind[p];
-          e.cycles = 16'(cycle - cur_start[p]);
-          if (lat_expect.exists(cycle + 1)) fail("two requests end in one cycle");
-          lat_expect[cycle+1] = e;
-          st[p] = TbIdle;
-          completed[p]++;
-        end
-      end
     end
     cycle++;
   end
@@ -547,6 +542,7 @@ module tb_hcmd;
     end
     for (int p = 0; p < NumPorts; p++) begin
       st[p]      = TbIdle;
+      cur_end[p] = -1;
       rmw_due[p] = -1;
       taken[p]   = 1'b0;
       if (p < NumHard) begin
