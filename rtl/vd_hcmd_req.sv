@@ -44,8 +44,7 @@ module vd_hcmd_req
   typedef enum logic [1:0] {
     StIdle,
     StCmd,
-    StRmwWait,
-    StData
+    StRmwWait
   } state_e;
 
   typedef enum logic [1:0] {
@@ -88,22 +87,36 @@ module vd_hcmd_req
                     (pa_issue_i.rank == req_i.rank);
   assign rmw_done_own = rmw_done_i.valid && (rmw_done_i.idx == RmwIdxWidth'(PortId));
 
+  // The scrubber may open and close rows in the port's bank during a refresh
+  // slot, so a foreign PRE or ACT there moves the bank state like our own.
+  logic foreign_pre;
+  logic foreign_act;
+
+  assign foreign_pre = pa_issue_i.valid && !pa_pop && (pa_issue_i.cmd == CmdPre) &&
+                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
+                       (pa_issue_i.ba == req_q.ba);
+  assign foreign_act = pa_issue_i.valid && !pa_pop && (pa_issue_i.cmd == CmdAct) &&
+                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
+                       (pa_issue_i.ba == req_q.ba);
+
   // ===========================================================================
   // Data end after a CAS
   // ===========================================================================
   // The last beat of a CAS on phase p ends (p + CL|CWL + 4) nCK after the start
-  // of its DFI cycle, which is CmdDelay cycles after the decision. The request
-  // ends in the cycle holding that beat and a new one is taken in the cycle
-  // after. The count is loaded one cycle after the decision from the
-  // registered phase, to keep the arbiter's late phase off this adder.
+  // of its DFI cycle, which is CmdDelay cycles after the decision. The next
+  // line is taken from the cycle after the last CAS decision, so the latency
+  // is computed then from the registered phase instead of counted down to the
+  // end. The remaining count only keeps the port busy until its data is over.
   logic   [RemainWidth-1:0] remain_phase[NumPhases];
   logic   [RemainWidth-1:0] remain_now;
   logic   [            8:0] data_lat;
   phase_t                   cas_phase_q;
   logic data_first_q, data_first_d;
+  logic   [           16:0] latency_sum;
 
-  assign data_lat   = {1'b0, step_write_q ? cwl_i : cl_i};
-  assign remain_now = data_first_q ? remain_phase[cas_phase_q] : remain_q;
+  assign data_lat    = {1'b0, step_write_q ? cwl_i : cl_i};
+  assign remain_now  = remain_phase[cas_phase_q];
+  assign latency_sum = {1'b0, elapsed_q} + 17'(remain_now);
 
   for (genvar p = 0; p < NumPhases; p++) begin : g_remain
     assign remain_phase[p] = RemainWidth'((data_lat + 9'(p + 3)) >> 2) + RemainWidth'(CmdDelay - 1);
@@ -113,14 +126,23 @@ module vd_hcmd_req
   // Bank state of a new request
   // ===========================================================================
   // The request type counts the commands decided before this cycle, while the
-  // command sequence also sees a PREA decided in it.
+  // command sequence also sees a PREA, or a scrub PRE or ACT, decided in it.
   bank_e bank_new;
   logic  open_new;
 
   assign open_new = lookup_open_i && (lookup_row_i == req_i.row);
 
+  logic pa_on_new;
+
+  assign pa_on_new = pa_issue_i.valid && (pa_issue_i.rank == req_i.rank) &&
+                     (pa_issue_i.bg == req_i.bg) && (pa_issue_i.ba == req_i.ba);
+
   always_comb begin
-    if (prea_new || !lookup_open_i) begin
+    if (prea_new || (pa_on_new && pa_issue_i.cmd == CmdPre)) begin
+      bank_new = BankClosed;
+    end else if (pa_on_new && pa_issue_i.cmd == CmdAct) begin
+      bank_new = (pa_issue_i.row == req_i.row) ? BankHit : BankMiss;
+    end else if (!lookup_open_i) begin
       bank_new = BankClosed;
     end else if (open_new) begin
       bank_new = BankHit;
@@ -139,7 +161,10 @@ module vd_hcmd_req
     rmw_d        = rmw_q;
     step_write_d = step_write_q;
     kind_d       = kind_q;
-    remain_d     = remain_q;
+    remain_d     = data_first_q ? remain_now : remain_q;
+    if (!data_first_q && remain_q != '0) begin
+      remain_d = remain_q - 1'b1;
+    end
     data_first_d = 1'b0;
     elapsed_d    = (elapsed_q == CyclesMax) ? elapsed_q : elapsed_q + 16'd1;
 
@@ -147,8 +172,11 @@ module vd_hcmd_req
     if (pa_pop) begin
       bank_d = (head_q.cmd == CmdAct) ? BankHit : BankClosed;
     end
-    if (prea_held) begin
+    if (prea_held || foreign_pre) begin
       bank_d = BankClosed;
+    end
+    if (foreign_act) begin
+      bank_d = (pa_issue_i.row == req_q.row) ? BankHit : BankMiss;
     end
 
     unique case (state_q)
@@ -169,7 +197,7 @@ module vd_hcmd_req
           if (rmw_q && !step_write_q) begin
             state_d = StRmwWait;
           end else begin
-            state_d      = StData;
+            state_d      = StIdle;
             data_first_d = 1'b1;
           end
         end
@@ -183,13 +211,6 @@ module vd_hcmd_req
             state_d      = StCmd;
             step_write_d = 1'b1;
           end
-        end
-      end
-
-      StData: begin
-        remain_d = remain_now - 1'b1;
-        if (remain_now == '0) begin
-          state_d = StIdle;
         end
       end
 
@@ -257,11 +278,11 @@ module vd_hcmd_req
   // ===========================================================================
   assign req_ready_o = (state_q == StIdle);
   assign start_o     = req_valid_i && req_ready_o;
-  assign busy_o      = (state_q != StIdle);
+  assign busy_o      = (state_q != StIdle) || data_first_q || (remain_q != '0);
   assign head_o      = head_q;
-  assign done_o      = (state_q == StData) && (remain_now == '0);
+  assign done_o      = data_first_q;
   assign kind_o      = kind_q;
-  assign cycles_o    = elapsed_q;
+  assign cycles_o    = (elapsed_q == CyclesMax || latency_sum[16]) ? CyclesMax : latency_sum[15:0];
 
   // ===========================================================================
   // Assertions
@@ -280,10 +301,7 @@ module vd_hcmd_req
   assign pa_matches_head = (pa_issue_i.cmd == head_q.cmd) && (pa_issue_i.rank == head_q.rank) &&
                            (pa_issue_i.bg == head_q.bg) && (pa_issue_i.ba == head_q.ba) &&
                            (pa_issue_i.cmd != CmdAct || pa_issue_i.row == head_q.row);
-  assign foreign_cmd = pa_issue_i.valid && !pa_pop &&
-                       (pa_issue_i.cmd == CmdAct || pa_issue_i.cmd == CmdPre) &&
-                       (pa_issue_i.rank == req_q.rank) && (pa_issue_i.bg == req_q.bg) &&
-                       (pa_issue_i.ba == req_q.ba);
+  assign foreign_cmd = (foreign_pre || foreign_act) && (pa_issue_i.src != SrcScrub);
 
   `VD_ASSERT_KNOWN(a_head_valid_known, head_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
@@ -295,5 +313,6 @@ module vd_hcmd_req
   `VD_ASSERT(a_rmw_done_expected, !rmw_done_own || state_q == StRmwWait, clk_i, rst_ni)
   `VD_ASSERT(a_head_cas_bank_hit, !head_cas || bank_q == BankHit, clk_i, rst_ni)
   `VD_ASSERT(a_no_foreign_cmd, !(busy_o && foreign_cmd), clk_i, rst_ni)
+  `VD_ASSERT(a_no_cas_in_scrub, !(cas_pop && (foreign_pre || foreign_act)), clk_i, rst_ni)
 
 endmodule
