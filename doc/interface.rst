@@ -26,10 +26,9 @@ of one BL8 burst, and fills the data bus for one cycle.
 This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
 and read-modify-write, the DFI block and the registers), refresh with ZQ
-calibration and the DFI update slot, power management and the init table
-player (section 14). The soft scheduler and the patrol scrubber are not
-present, and section 15 gives their behaviour for the releases that add
-them.
+calibration and the DFI update slot, power management, the init table player
+(section 14) and the patrol scrubber (section 15). The soft scheduler is not
+present, and section 16 gives its behaviour for the release that adds it.
 
 1.1 Build options
 -----------------
@@ -50,8 +49,8 @@ Two builds are shipped, and they differ as the table below shows.
      - Present
      - Present, on unprotected data
    * - Patrol scrubber
-     - Not in this release
-     - Absent
+     - Present, switched by REF.SCRUB_EN
+     - Absent, REF.SCRUB_EN has no effect
    * - Self-refresh
      - Soft ranks, and every rank for a PHY master request that asks for it
      - Absent. A PHY master request that asks for self-refresh is never
@@ -477,7 +476,7 @@ sends no new line to the back end.
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
 answers each line with DECERR, without a DRAM access. In this release no
 soft rank is served, so a soft port's lines inside its window are held and
-its transactions do not complete (section 15.1).
+its transactions do not complete (section 16.1).
 
 4.4 Responses
 -------------
@@ -669,8 +668,8 @@ address or resource, or states that the order is free.
      - Atomic. No other access to the line comes between its read and its
        write. When the write is withdrawn the line keeps its old value.
    * - Patrol scrub and normal traffic
-     - Atomic. The scrubber works only while every normal request of its rank
-       is held (not in this release).
+     - Atomic. No normal command of the rank is decided between a scrub read
+       and its rewrite (section 15.4).
    * - Commit during traffic
      - Every line sent to the back end before the commit completes under the
        old configuration, and every line sent after it uses the new one. One
@@ -732,9 +731,16 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
      - Write withdrawn, the line counts as SLVERR for BRESP and keeps its
        old value
      - As above
+   * - Correctable ECC error in a scrub read (section 15)
+     - Line rewritten with the corrected data
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable ECC error in a scrub read
+     - Line left as it is in the DRAM
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
    * - Loss of read synchronisation (section 9.6)
      - SLVERR with zero data on every lost read line. The RMW writes of lost
-       RMW reads are withdrawn with SLVERR.
+       RMW reads are withdrawn with SLVERR, and lost scrub reads are not
+       rewritten.
      - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC, once per loss
    * - APB access to an unmapped address
      - PSLVERR, PRDATA zero, no effect
@@ -758,8 +764,8 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
 7.1 ECC events
 --------------
 
-Every line read with ECC enabled, by a normal or an RMW read, gives at most
-one ECC event. The event is uncorrectable when any of the eight beats is
+Every line read with ECC enabled, by a normal, RMW or scrub read, gives at
+most one ECC event. The event is uncorrectable when any of the eight beats is
 uncorrectable, and correctable when no beat is uncorrectable and at least one
 beat was corrected, including a beat with a single check-bit error. The CE
 and UE counters count these events, so a line counts once whatever the number
@@ -1298,7 +1304,7 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 15.1).
+scheduler (section 16.1).
 
 11.4 Level 2 CAS
 ----------------
@@ -1849,11 +1855,11 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
        with cke low on the soft rank. A register load counts when a wide
        data register of a port or of the ECC pipeline takes new data in a
        cycle without a transfer. The soft traffic needs the soft scheduler
-       (section 15.1).
+       (section 16.1).
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Needs the soft scheduler (section 15.1).
+       Peak is one line per cycle. Needs the soft scheduler (section 16.1).
 
 14 Refresh, power and initialisation
 ====================================
@@ -2151,13 +2157,151 @@ This release has the limitations below.
   and relies on the refresh slots for it. REF_EN must be set whenever the PHY
   may ask for self-refresh.
 
-15 Units not in this release
+15 Patrol scrub
+===============
+
+The patrol scrubber reads the lines of each rank in turn inside the rank's
+refresh slots (section 14.2) and writes back every line in which it corrected
+an error, so a single-bit error is removed before a second error in the same
+beat makes the line uncorrectable. It runs in the full build while REF.REF_EN
+and REF.SCRUB_EN are set and SCRUB_COUNT is not zero. In each refresh slot of
+a rank it reads up to SCRUB_COUNT lines between the slot's PREA and its REF,
+while every normal command of the rank is held. Scrub commands take the
+rank's place at level 2 like the rank's own candidates, and they follow every
+timing rule of section 10.
+
+15.1 Line sequence
+------------------
+
+Each line is scrubbed by the commands below, in this order, all to one bank
+and row of the rank. The table also gives when each command is offered to
+the arbiter.
+
+.. list-table:: Commands of one scrub line
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Command
+     - Offered
+     - Note
+   * - ACT
+     - From the second cycle after the slot's PREA is decided, and from the
+       cycle after the previous line's PRE is decided
+     - Not offered once the slot's stop point is reached
+   * - RD
+     - From cycle t + max(1, floor((p + tRCD) / 4) - 1), with t the decision
+       cycle and p the phase of the ACT
+     - Held like any read during read latency learning and recovery
+       (section 9.5)
+   * - WR
+     - Once the read's line has been decoded with at least one corrected beat
+       and no uncorrectable beat
+     - Data is the corrected line with its ECC computed afresh
+   * - PRE
+     - After the WR is decided, or once the read's outcome needs no rewrite
+     - Closes the bank, so the slot ends with every bank precharged
+
+A slot reads SCRUB_COUNT lines unless it reaches its stop point first, which
+the refresh slot sets at the latest cycle in which a line can start and
+still end inside the slot. A line starts when its ACT is decided, and the ACT
+of the last line can be decided in the cycle in which the stop point is
+reached. A started line always runs to its PRE. The REF of the slot follows
+the PRE of the last line.
+
+Scrub CAS commands carry no port. They count in PERF_BUSYr and not in
+PERF_LINESp (section 8.8).
+
+15.2 Slot term
+--------------
+
+Each scrub line adds at most T_line to N_slot of section 14.2. T_line runs
+from the decision of the command before the line (the slot's PREA or the
+previous line's PRE) to the decision of the line's PRE. It covers a line with
+a rewrite, which is the longest case, and uses the terms of section 12.3:
+
+::
+
+   T_line = max(tRP, 12) + max(tRCD, 8) + CL + tWR + 4 T_rmw + 2 W_pa
+            + 2 (R - 1) T_turn + Q_rd + Q_wr + 10                      nCK
+
+The ACT and the PRE each wait at most W_pa at level 2. The read's data starts
+at most CL + 3 + (R - 1) T_turn + Q_rd after the read is offered, as for a
+single requestor in section 12.3. The rewrite is offered at most T_rmw cycles
+after the read is decided, the same delay as an RMW write, and its data starts
+at most CL + 3 + (R - 1) T_turn + Q_wr after that. The PRE becomes legal
+4 + tWR after the rewrite's data starts. For DDR4-3200 with R = 4 and the DFI
+values of section 12.6, T_line is 612 nCK (153 cycles).
+
+A scrub read held by read latency learning can end the slot up to T_learn
+cycles late, which the bound of section 12.4 already counts once. A slot in
+which read synchronisation is lost is not bounded (section 12.2).
+
+15.3 Outcomes
+-------------
+
+The outcome of a scrub line depends on its read as the table below gives.
+The ECC event is the one of section 7.1, so the log holds the rank, bank
+group, bank, row and line column of the line, and the beat and syndrome of
+the event.
+
+.. list-table:: Scrub read outcomes
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Read
+     - Line in the DRAM
+     - Log, counter and interrupt
+   * - No error
+     - Unchanged, no WR
+     - None
+   * - Correctable error
+     - Rewritten corrected before the PRE
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable error
+     - Left as it is, no WR
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
+   * - Lost to a loss of read synchronisation (section 9.6)
+     - Unchanged, no WR
+     - None beyond the loss itself
+
+With ECC.ECC_EN clear no error is found and no line is rewritten.
+
+15.4 Rewrite hazard
+-------------------
+
+A port write to a scrubbed line never falls between the scrub read and its
+rewrite, so the rewrite never replaces newer data with the old corrected
+line. Every normal command of the rank is held from the first cycle of its
+refresh slot until after the scrub. On a hard rank the slot holds the rank
+for its full length T_slot(r), and on a soft rank until its last command, the
+REF, is decided (section 14.2). On both, the scrub commands lie between the
+slot's PREA and its REF. A port write decided before the slot has its data
+in the DRAM before the PREA, because the PREA waits for tWR. A port write
+decided after the slot overwrites the rewritten line like any later write.
+
+On a hard rank the scrub runs inside the fixed slot, which T_line sizes, so
+it adds nothing to the latency bound beyond the refresh term of section 12.5.
+On a soft rank the slot, and the scrub with it, is postponed while the rank
+is busy (section 14.2), so scrub reads yield to port traffic.
+
+15.5 Walk order
+---------------
+
+Each rank has its own walk position, a 28-bit line index that a core reset
+sets to zero and a commit leaves unchanged. The index holds the bank group in
+bits 1:0, the bank in bits 3:2, the line column in bits 10:4 and the row in
+bits 27:11, so consecutive lines of a slot are in different bank groups. The
+index advances by one with the PRE of every started line, including a line
+whose read was lost, and wraps from the last line of the rank to line 0. A
+full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
+
+16 Units not in this release
 ============================
 
-The units below are not present in this release. Their interfaces are in
-place and tied idle, and their externally visible behaviour is fixed here.
+The unit below is not present in this release. Its interfaces are in place
+and tied idle, and its externally visible behaviour is fixed here.
 
-15.1 Soft scheduler
+16.1 Soft scheduler
 -------------------
 
 Each soft rank gets a pool of 32 line requests filled at one line per cycle,
@@ -2171,22 +2315,3 @@ a soft rank keeps its turn (section 11.4), its next CAS is the candidate it
 offered second, which is not a read behind a write.
 Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
 one. In BUILD=min each soft rank is served in FCFS order.
-
-15.2 Patrol scrubber
---------------------
-
-In each refresh slot of a rank, before the REF, the scrubber reads
-SCRUB_COUNT lines in address order and rewrites a line in which it corrected
-an error. Its CAS commands use the rank's level 2 turn and its reads follow
-the rules of any read. Each line adds at most T_line to N_slot of section
-14.2, an ACT, a read, a rewrite and a PRE with the CAS waits of a single
-requestor:
-
-::
-
-   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
-            + 2 (R - 1) T_turn + Q_rd + Q_wr                         nCK
-
-A commit whose count does not fit the slot is refused with ScrubFit (code 5),
-and scrubbing stops at the end of the slot. The scrubber is absent in
-BUILD=min.

@@ -81,8 +81,9 @@ The table lists the parts of the specification that this release lacks.
        vd_ddrc. A line from a soft port is never accepted, so traffic to a
        soft port stalls.
    * - Patrol scrubber
-     - Not built. The refresh slot is sized for no scrub lines and the
-       ScrubFit commit check is absent.
+     - Built in vd_dp with its own bench (``unit_dp``, in CI) but not started
+       at the top level. The refresh slot has no scrub start or stop yet, is
+       sized for no scrub lines, and the ScrubFit commit check is absent.
    * - Coverage and formal in CI
      - Not yet in CI, because the soft scheduler does not run at the top
        level. The SymbiYosys setup in ``formal/`` was run by hand: command

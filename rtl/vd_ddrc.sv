@@ -204,10 +204,33 @@ module vd_ddrc
   cand_t [NumRanks-1:0][1:0]     soft_cas;
   cand_t [NumRanks-1:0][1:0]     soft_pa;
   logic                          rd_block;
+  logic [NumRanks-1:0]           scrub_start;
+  logic [NumRanks-1:0]           scrub_stop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the refresh slot and the arbiter once they take scrub ports
+  logic [NumRanks-1:0]           scrub_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [NumRanks-1:0]           scrub_mode;
+  cand_t                         scrub_cas;
+  cand_t                         scrub_pa;
 
-  // No soft scheduler in this build
-  assign soft_cas = '0;
-  assign soft_pa  = '0;
+  // The refresh slot has no scrub start or stop yet, so the scrubber stays
+  // idle and its candidates stay empty.
+  assign scrub_start = '0;
+  assign scrub_stop  = '0;
+
+  // A rank in its scrub phase takes the scrubber's candidates in slot 0.
+  // There is no soft scheduler in this build.
+  always_comb begin
+    soft_cas = '0;
+    soft_pa  = '0;
+    for (int r = 0; r < NumRanks; r++) begin
+      if (scrub_mode[r]) begin
+        soft_cas[r][0] = scrub_cas;
+        soft_pa[r][0]  = scrub_pa;
+      end
+    end
+  end
 
   // ===========================================================================
   // Init player
@@ -367,6 +390,13 @@ module vd_ddrc
     .rst_ni        (rst_core_n),
     .cfg_i         (cfg),
     .cas_issue_i   (cas_issue),
+    .pa_issue_i    (pa_issue),
+    .scrub_start_i (scrub_start),
+    .scrub_stop_i  (scrub_stop),
+    .scrub_busy_o  (scrub_busy),
+    .scrub_mode_o  (scrub_mode),
+    .scrub_cas_o   (scrub_cas),
+    .scrub_pa_o    (scrub_pa),
     .wbuf_rd_o     (wbuf_rd),
     .wbuf_data_i   (wbuf_data),
     .wr_line_o     (wr_line),

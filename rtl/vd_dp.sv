@@ -1,5 +1,5 @@
 // =============================================================================
-// vd_dp.sv : data path, SECDED and read-modify-write
+// vd_dp.sv : data path, SECDED, RMW and patrol scrub
 // =============================================================================
 
 `include "vd_assert.svh"
@@ -11,11 +11,24 @@ module vd_dp
     input logic             clk_i,
     input logic             rst_ni,
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only the ECC enable of the active configuration is read here.
+    // The ECC enable, tRCD and the scrub count are read here
     input vd_reg_pkg::cfg_t cfg_i,
-    // Phase, source and id of a CAS matter to the DFI and front ends only.
+    // Phase, source and id of a CAS matter to the DFI and front ends only
     input issue_t           cas_issue_i,
+    // PRE and ACT decisions are read by the scrubber only
+    input issue_t           pa_issue_i,
     /* verilator lint_on UNUSEDSIGNAL */
+
+    // Refresh slot and scrub candidates
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Not read in the build without the scrubber
+    input  logic  [NumRanks-1:0] scrub_start_i,
+    input  logic  [NumRanks-1:0] scrub_stop_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    output logic  [NumRanks-1:0] scrub_busy_o,
+    output logic  [NumRanks-1:0] scrub_mode_o,
+    output cand_t                scrub_cas_o,
+    output cand_t                scrub_pa_o,
 
     // Port write buffers
     output wbuf_rd_t                  wbuf_rd_o,
@@ -98,7 +111,8 @@ module vd_dp
   // ===========================================================================
   // Write path
   // ===========================================================================
-  logic wr_idle;
+  logic                 wr_idle;
+  logic [LineWidth-1:0] scrub_line;
 
   vd_dp_wr u_wr (
       .clk_i       (clk_i),
@@ -112,6 +126,7 @@ module vd_dp
       .rmw_rd_en_o (rmw_rd_en),
       .rmw_rd_idx_o(rmw_rd_idx),
       .rmw_line_i  (rmw_rd_line),
+      .scrub_line_i(scrub_line),
       .wr_line_o   (wr_line_o),
       .idle_o      (wr_idle)
   );
@@ -119,7 +134,12 @@ module vd_dp
   // ===========================================================================
   // Read path
   // ===========================================================================
-  logic rd_idle;
+  logic                          rd_idle;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Taken by the scrubber only, which BUILD=min leaves out
+  scrub_result_t                 scrub_result;
+  logic          [LineWidth-1:0] scrub_fixed;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vd_dp_rd #(
       .RtnDepth(RtnDepth)
@@ -135,19 +155,56 @@ module vd_dp
       .wr_cpl_o      (wr_cpl_o[1]),
       .rmw_done_o    (rmw_done_o),
       .ecc_log_o     (ecc_log_o),
+      .scrub_o       (scrub_result),
+      .scrub_line_o  (scrub_fixed),
       .rmw_wr_en_o   (rmw_wr_en),
       .rmw_wr_idx_o  (rmw_wr_idx),
       .rmw_wr_line_o (rmw_wr_line),
       .idle_o        (rd_idle)
   );
 
-  assign idle_o = !wr_q && !rd_q && wr_idle && rd_idle;
+  // ===========================================================================
+  // Patrol scrubber
+  // ===========================================================================
+  logic scrub_idle;
+
+  if (ScrubEnable) begin : g_scrub
+    vd_dp_scrub u_scrub (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .cfg_i      (cfg_i),
+        .cas_issue_i(cas_issue_i),
+        .pa_issue_i (pa_issue_i),
+        .start_i    (scrub_start_i),
+        .stop_i     (scrub_stop_i),
+        .busy_o     (scrub_busy_o),
+        .mode_o     (scrub_mode_o),
+        .cas_o      (scrub_cas_o),
+        .pa_o       (scrub_pa_o),
+        .result_i   (scrub_result),
+        .line_i     (scrub_fixed),
+        .line_o     (scrub_line),
+        .idle_o     (scrub_idle)
+    );
+  end else begin : g_no_scrub
+    assign scrub_busy_o = '0;
+    assign scrub_mode_o = '0;
+    assign scrub_cas_o  = '0;
+    assign scrub_pa_o   = '0;
+    assign scrub_line   = '0;
+    assign scrub_idle   = 1'b1;
+  end
+
+  assign idle_o = !wr_q && !rd_q && wr_idle && rd_idle && scrub_idle;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
   `VD_ASSERT_KNOWN(a_cas_valid_known, cas_issue_i.valid, clk_i, rst_ni)
   `VD_ASSERT(a_cas_tag_known, !cas_data || !$isunknown(cas_issue_i.tag), clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_not_rmw, !cas_data || !(cas_issue_i.tag.scrub && cas_issue_i.tag.rmw), clk_i,
+             rst_ni)
+  `VD_ASSERT(a_scrub_built, !cas_data || !cas_issue_i.tag.scrub || ScrubEnable, clk_i, rst_ni)
   `VD_ASSERT(
       a_wr_cpl_per_write,
       cas_issue_i.valid && cas_issue_i.cmd == CmdWr && !cas_issue_i.tag.scrub |=> wr_cpl_o[0].valid && wbuf_rd_o.valid,

@@ -1,5 +1,5 @@
 // =============================================================================
-// vd_dp_pkg.sv : SECDED code and return queue entry
+// vd_dp_pkg.sv : SECDED code, return queue and scrub types
 // =============================================================================
 
 package vd_dp_pkg;
@@ -53,5 +53,37 @@ package vd_dp_pkg;
     row_t     row;
     lcol_t    col;
   } rtn_entry_t;
+
+  // ---------------------------------------------------------------------------
+  // Patrol scrubber
+  // ---------------------------------------------------------------------------
+  // Walk position of one rank. Bank group is the lowest field, so lines in a
+  // row follow each other across the four bank groups.
+  typedef struct packed {
+    row_t  row;
+    lcol_t col;
+    ba_t   ba;
+    bg_t   bg;
+  } scrub_walk_t;
+
+  localparam int unsigned ScrubWalkWidth = $bits(scrub_walk_t);
+
+  typedef enum logic [2:0] {
+    ScrubIdle  = 3'd0,
+    ScrubAct   = 3'd1,
+    ScrubRcd   = 3'd2,
+    ScrubRead  = 3'd3,
+    ScrubData  = 3'd4,
+    ScrubWrite = 3'd5,
+    ScrubPre   = 3'd6
+  } scrub_state_e;
+
+  // Outcome of a scrub read, one cycle after its line left the DFI block
+  typedef struct packed {
+    logic valid;
+    logic lost;
+    logic corrected;
+    logic uncorrectable;
+  } scrub_result_t;
 
 endpackage

@@ -31,6 +31,10 @@ module vd_dp_rd
     output rmw_done_t rmw_done_o,
     output ecc_log_t  ecc_log_o,
 
+    // Scrub read outcome and its corrected line
+    output scrub_result_t                 scrub_o,
+    output logic          [LineWidth-1:0] scrub_line_o,
+
     // Old line into the RMW store
     output logic                     rmw_wr_en_o,
     output rmw_idx_t                 rmw_wr_idx_o,
@@ -99,6 +103,7 @@ module vd_dp_rd
   rtn_entry_t                                     s1_entry_q;
   logic       [ LineWidth-1:0]                    s1_data_q;
   logic       [BurstBeats-1:0][SyndromeWidth-1:0] s1_syndrome_q;
+  logic                                           s1_load;
 
   for (genvar b = 0; b < BurstBeats; b++) begin : g_syndrome
     if (EccEnable) begin : g_ecc
@@ -126,11 +131,13 @@ module vd_dp_rd
     end
   end
 
+  assign s1_load = rd_line_i.valid;
+
   always_ff @(posedge clk_i) begin
     if (rd_line_i.valid || lost_take) begin
       s1_entry_q <= rd_line_i.valid ? head : lost;
     end
-    if (rd_line_i.valid) begin
+    if (s1_load) begin
       for (int unsigned b = 0; b < BurstBeats; b++) begin
         s1_data_q[DataWidth*b+:DataWidth] <= rd_line_i.data[BeatWidth*b+:DataWidth];
       end
@@ -149,6 +156,7 @@ module vd_dp_rd
   logic                    bad;
   logic                    port_read;
   logic                    rmw_read;
+  logic                    scrub_read;
   logic                    log_event;
   logic [BeatIdxWidth-1:0] log_beat;
 
@@ -173,11 +181,20 @@ module vd_dp_rd
   assign any_failed    = !s1_lost_q && (|failed);
   assign bad           = s1_lost_q || any_failed;
 
-  // Scrub reads complete here without a port. The patrol scrubber takes
-  // their rmw_done and ECC log events.
+  // Scrub reads complete here without a port, and the scrubber takes their
+  // outcome and corrected line
   assign port_read     = s1_valid_q && !s1_entry_q.tag.rmw && !s1_entry_q.tag.scrub;
   assign rmw_read      = s1_valid_q && s1_entry_q.tag.rmw;
+  assign scrub_read    = s1_valid_q && s1_entry_q.tag.scrub;
   assign log_event     = s1_valid_q && (any_failed || any_corrected);
+
+  assign scrub_o = '{
+          valid: scrub_read,
+          lost: s1_lost_q,
+          corrected: any_corrected,
+          uncorrectable: any_failed
+      };
+  assign scrub_line_o = fixed;
 
   // Lowest failed beat, else lowest corrected beat
   always_comb begin
@@ -202,6 +219,7 @@ module vd_dp_rd
   slot_t                    fill_slot_q;
   resp_e                    fill_resp_q;
   logic     [LineWidth-1:0] fill_data_q;
+  logic                     fill_load;
   logic                     withdraw_valid_q;
   logic                     done_valid_q;
   port_t                    done_port_q;
@@ -225,10 +243,12 @@ module vd_dp_rd
     end
   end
 
+  assign fill_load = port_read;
+
   always_ff @(posedge clk_i) begin
     // A lost read returns zeros rather than the last line, which may belong
     // to another port.
-    if (port_read) begin
+    if (fill_load) begin
       fill_port_q <= s1_entry_q.tag.port;
       fill_slot_q <= s1_entry_q.tag.slot;
       fill_resp_q <= bad ? RespSlvErr : RespOkay;

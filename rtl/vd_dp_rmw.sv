@@ -26,16 +26,22 @@ module vd_dp_rmw
   logic [   NumRmw-1:0][LineWidth-1:0] line_q;
   logic [LineWidth-1:0]                rd_line_q;
 
+  logic                                store_load;
+  logic                                fetch_load;
+
+  assign store_load = wr_en_i;
+  assign fetch_load = rd_en_i;
+
   for (genvar e = 0; e < NumRmw; e++) begin : g_entry
     always_ff @(posedge clk_i) begin
-      if (wr_en_i && wr_idx_i == rmw_idx_t'(e)) begin
+      if (store_load && wr_idx_i == rmw_idx_t'(e)) begin
         line_q[e] <= wr_line_i;
       end
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (rd_en_i) begin
+    if (fetch_load) begin
       rd_line_q <= line_q[rd_idx_i];
     end
   end

@@ -20,10 +20,11 @@ module vd_dp_wr
     input  wbuf_data_t [NumPorts-1:0] wbuf_data_i,
     output wr_cpl_t                   wr_cpl_o,
 
-    // Old line of an RMW write
+    // Old line of an RMW write, corrected line of a scrub rewrite
     output logic                     rmw_rd_en_o,
     output rmw_idx_t                 rmw_rd_idx_o,
     input  logic     [LineWidth-1:0] rmw_line_i,
+    input  logic     [LineWidth-1:0] scrub_line_i,
 
     output dfi_line_t wr_line_o,
     output logic      idle_o
@@ -57,11 +58,12 @@ module vd_dp_wr
   logic       [LineEccWidth-1:0] encoded;
   logic                          wr_valid_q;
   logic       [LineEccWidth-1:0] wr_data_q;
+  logic                          line_load;
 
   // ---------------------------------------------------------------------------
   // Fetch request and completion
   // ---------------------------------------------------------------------------
-  // Scrub rewrites take the whole line from the RMW entry and have no port.
+  // Scrub rewrites take the whole line from the scrubber and have no port
   assign wbuf_rd_o = '{valid: wr_i && !tag_i.scrub, port: tag_i.port, slot: tag_i.slot};
   assign wr_cpl_o = '{
           valid: wr_i && !tag_i.scrub,
@@ -94,7 +96,7 @@ module vd_dp_wr
 
   // Old line one cycle ahead of the buffer data
   assign fetch_stage = stage_q[FetchStage];
-  assign rmw_rd_en_o = fetch_stage.valid && (fetch_stage.rmw || fetch_stage.scrub);
+  assign rmw_rd_en_o = fetch_stage.valid && fetch_stage.rmw;
   assign rmw_rd_idx_o = fetch_stage.rmw_idx;
 
   // ---------------------------------------------------------------------------
@@ -106,8 +108,9 @@ module vd_dp_wr
   for (genvar j = 0; j < LineBytes; j++) begin : g_byte
     logic keep_old;
 
-    assign keep_old = data_stage.scrub || (data_stage.rmw && !fetched.strb[j]);
-    assign merged[8*j+:8] = keep_old ? rmw_line_i[8*j+:8] : fetched.data[8*j+:8];
+    assign keep_old = data_stage.rmw && !fetched.strb[j];
+    assign merged[8*j+:8] = data_stage.scrub ? scrub_line_i[8*j+:8] :
+                            keep_old ? rmw_line_i[8*j+:8] : fetched.data[8*j+:8];
   end
 
   // ---------------------------------------------------------------------------
@@ -141,8 +144,10 @@ module vd_dp_wr
     end
   end
 
+  assign line_load = data_stage.valid;
+
   always_ff @(posedge clk_i) begin
-    if (data_stage.valid) begin
+    if (line_load) begin
       wr_data_q <= encoded;
     end
   end

@@ -5,4 +5,5 @@
 ../vd_dp_rtnq.sv
 ../vd_dp_wr.sv
 ../vd_dp_rd.sv
+../vd_dp_scrub.sv
 ../vd_dp.sv

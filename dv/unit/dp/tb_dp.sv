@@ -12,6 +12,7 @@ module tb_dp;
   localparam int unsigned WatchdogCycles = 200000;
   localparam int unsigned NumLocations = 48;
   localparam int unsigned DoneDelay = 2;  // line at the DFI to its completion
+  localparam int unsigned WalkWidth = RowWidth + LineColWidth + 4;
 
   // ===========================================================================
   // Clock, reset and DUT
@@ -23,6 +24,13 @@ module tb_dp;
 
   cfg_t                      cfg;
   issue_t                    cas_issue;
+  issue_t                    pa_issue;
+  logic       [NumRanks-1:0] scrub_start;
+  logic       [NumRanks-1:0] scrub_stop;
+  logic       [NumRanks-1:0] scrub_busy;
+  logic       [NumRanks-1:0] scrub_mode;
+  cand_t                     scrub_cas;
+  cand_t                     scrub_pa;
   wbuf_rd_t                  wbuf_rd;
   wbuf_data_t [NumPorts-1:0] wbuf_data;
   dfi_line_t                 wr_line;
@@ -39,6 +47,13 @@ module tb_dp;
       .rst_ni        (rst_n),
       .cfg_i         (cfg),
       .cas_issue_i   (cas_issue),
+      .pa_issue_i    (pa_issue),
+      .scrub_start_i (scrub_start),
+      .scrub_stop_i  (scrub_stop),
+      .scrub_busy_o  (scrub_busy),
+      .scrub_mode_o  (scrub_mode),
+      .scrub_cas_o   (scrub_cas),
+      .scrub_pa_o    (scrub_pa),
       .wbuf_rd_o     (wbuf_rd),
       .wbuf_data_i   (wbuf_data),
       .wr_line_o     (wr_line),
@@ -129,7 +144,35 @@ module tb_dp;
     bit       write;
     cas_tag_t tag;
     int       loc;
+    rank_t    rank;
+    bg_t      bg;
+    ba_t      ba;
+    row_t     row;
+    lcol_t    col;
   } cas_t;
+
+  // Scrub walk position, bank group lowest
+  typedef struct packed {
+    row_t  row;
+    lcol_t col;
+    ba_t   ba;
+    bg_t   bg;
+  } walk_t;
+
+  typedef enum int {
+    SbIdle,
+    SbAct,
+    SbRead,
+    SbData,
+    SbWrite,
+    SbPre
+  } sb_state_e;
+
+  typedef enum int {
+    PlantNone,
+    PlantCe,
+    PlantUe
+  } plant_e;
 
   typedef struct {
     cas_t cas;
@@ -172,7 +215,6 @@ module tb_dp;
   int                             rmw_loc             [      NumRmw];
   port_t                          rmw_port            [      NumRmw];
   slot_t                          rmw_slot            [      NumRmw];
-  bit                             rmw_scrub           [      NumRmw];
   logic        [   LineWidth-1:0] rmw_line            [      NumRmw];
 
   // Expectations, keyed by the cycle they are due in
@@ -211,7 +253,6 @@ module tb_dp;
   int unsigned                    n_loss;
   int unsigned                    n_lost;
   int unsigned                    n_lost_rmw;
-  int unsigned                    n_scrub;
   int unsigned                    n_line_during_drain;
   int unsigned                    n_loss_during_drain;
   int unsigned                    n_loss_over_gap;
@@ -219,17 +260,29 @@ module tb_dp;
   int unsigned                    n_line_at_loss;
   int unsigned                    max_in_flight;
 
-  task automatic fail(string msg);
+  function automatic void fail(string msg);
     errors++;
     $error("cycle %0d: %s", cycle, msg);
-  endtask
+  endfunction
 
   function automatic bit ecc_on();
     return EccEnable && cfg.ecc.ecc_en;
   endfunction
 
-  function automatic int loc_key(int loc);
-    return int'({loc_rank[loc], loc_bg[loc], loc_ba[loc], loc_row[loc], loc_col[loc]});
+  function automatic int addr_key(rank_t rank, bg_t bg, ba_t ba, row_t row, lcol_t col);
+    return int'({rank, bg, ba, row, col});
+  endfunction
+
+  function automatic int cas_key(cas_t cas);
+    return addr_key(cas.rank, cas.bg, cas.ba, cas.row, cas.col);
+  endfunction
+
+  function automatic void set_loc_addr(ref cas_t cas);
+    cas.rank = loc_rank[cas.loc];
+    cas.bg   = loc_bg[cas.loc];
+    cas.ba   = loc_ba[cas.loc];
+    cas.row  = loc_row[cas.loc];
+    cas.col  = loc_col[cas.loc];
   endfunction
 
   function automatic int in_flight();
@@ -239,29 +292,80 @@ module tb_dp;
   // ===========================================================================
   // Read return with error injection
   // ===========================================================================
-  function automatic result_t make_return(cas_t cas, output logic [LineEccWidth-1:0] driven);
-    logic    [LineEccWidth-1:0] stored;
-    logic    [             7:0] syndrome;
-    int                         flips;
-    int                         first;
-    int                         second;
-    int                         pick;
-    bit                         any_ce;
-    result_t                    r;
+  // Decodes a received line by the code's definition: a zero syndrome is
+  // clean, a syndrome equal to the column of one bit position corrects it,
+  // and any other syndrome is uncorrectable.
+  function automatic result_t ref_decode(cas_t cas, logic [LineEccWidth-1:0] driven);
+    result_t       r;
+    bit            any_ce;
+    int            ce_beat;
+    logic    [7:0] ce_syndrome;
 
-    if (!mem.exists(loc_key(cas.loc))) begin
-      mem[loc_key(cas.loc)] = ref_encode(random_data(), ecc_on());
+    r.cas          = cas;
+    r.data         = line_data(driven);
+    r.bad          = 1'b0;
+    r.log          = 1'b0;
+    r.log_ue       = 1'b0;
+    r.log_beat     = 0;
+    r.log_syndrome = '0;
+    any_ce         = 1'b0;
+    ce_beat        = 0;
+    ce_syndrome    = '0;
+    if (!ecc_on()) begin
+      return r;
     end
-    stored     = mem[loc_key(cas.loc)];
-    driven     = stored;
 
-    r.cas      = cas;
-    r.data     = line_data(stored);
-    r.bad      = 1'b0;
-    r.log      = 1'b0;
-    r.log_ue   = 1'b0;
-    r.log_beat = 0;
-    any_ce     = 1'b0;
+    for (int b = 0; b < BurstBeats; b++) begin
+      logic [7:0] syndrome;
+      int         pos;
+      syndrome = ref_check(driven[BeatWidth*b+:DataWidth]) ^ driven[BeatWidth*b+DataWidth+:8];
+      if (syndrome == '0) begin
+        continue;
+      end
+      pos = -1;
+      for (int j = 0; j < BeatWidth; j++) begin
+        if (ref_position(j) == syndrome) begin
+          pos = j;
+        end
+      end
+      if (pos < 0) begin
+        if (!r.bad) begin
+          r.log_beat     = b;
+          r.log_syndrome = syndrome;
+        end
+        r.bad = 1'b1;
+      end else begin
+        if (pos < DataWidth) begin
+          r.data[DataWidth*b+pos] ^= 1'b1;
+        end
+        if (!any_ce) begin
+          ce_beat     = b;
+          ce_syndrome = syndrome;
+        end
+        any_ce = 1'b1;
+      end
+    end
+
+    if (!r.bad && any_ce) begin
+      r.log_beat     = ce_beat;
+      r.log_syndrome = ce_syndrome;
+    end
+    r.log    = r.bad || any_ce;
+    r.log_ue = r.bad;
+    return r;
+  endfunction
+
+  // Stored line with transient single and double bit errors on some beats
+  function automatic result_t make_return(cas_t cas, output logic [LineEccWidth-1:0] driven);
+    int pick;
+    int flips;
+    int first;
+    int second;
+
+    if (!mem.exists(cas_key(cas))) begin
+      mem[cas_key(cas)] = ref_encode(random_data(), ecc_on());
+    end
+    driven = mem[cas_key(cas)];
 
     for (int b = 0; b < BurstBeats; b++) begin
       pick  = $urandom_range(99);
@@ -272,35 +376,12 @@ module tb_dp;
       first  = $urandom_range(BeatWidth - 1);
       second = (first + 1 + $urandom_range(BeatWidth - 2)) % BeatWidth;
       driven[BeatWidth*b+first] ^= 1'b1;
-      syndrome = ref_position(first);
       if (flips == 2) begin
         driven[BeatWidth*b+second] ^= 1'b1;
-        syndrome ^= ref_position(second);
-      end
-
-      if (!ecc_on()) begin
-        // Unchecked: the beat arrives as driven
-        r.data[DataWidth*b+:DataWidth] = driven[BeatWidth*b+:DataWidth];
-      end else if (flips == 2) begin
-        // Left as received, and the lowest failed beat is logged
-        r.data[DataWidth*b+:DataWidth] = driven[BeatWidth*b+:DataWidth];
-        if (!r.bad) begin
-          r.log_beat     = b;
-          r.log_syndrome = syndrome;
-        end
-        r.bad = 1'b1;
-      end else if (!any_ce && !r.bad) begin
-        r.log_beat     = b;
-        r.log_syndrome = syndrome;
-        any_ce         = 1'b1;
-      end else begin
-        any_ce = 1'b1;
       end
     end
 
-    r.log    = r.bad || any_ce;
-    r.log_ue = r.bad;
-    return r;
+    return ref_decode(cas, driven);
   endfunction
 
   // ===========================================================================
@@ -471,9 +552,8 @@ module tb_dp;
     end
     if (ecc_log.valid !== 1'b1 || ecc_log.uncorrectable !== r.log_ue
         || ecc_log.beat !== 3'(r.log_beat) || ecc_log.syndrome !== r.log_syndrome
-        || ecc_log.rank !== loc_rank[r.cas.loc] || ecc_log.bg !== loc_bg[r.cas.loc]
-        || ecc_log.ba !== loc_ba[r.cas.loc] || ecc_log.row !== loc_row[r.cas.loc]
-        || ecc_log.col !== loc_col[r.cas.loc]) begin
+        || ecc_log.rank !== r.cas.rank || ecc_log.bg !== r.cas.bg || ecc_log.ba !== r.cas.ba
+        || ecc_log.row !== r.cas.row || ecc_log.col !== r.cas.col) begin
       fail($sformatf(
            "ECC event %p, expected uncorrectable %0b beat %0d syndrome %h",
            ecc_log,
@@ -488,6 +568,343 @@ module tb_dp;
       n_corrected++;
     end
   endtask
+
+
+  // ===========================================================================
+  // Scrub slot: the bench plays the refresh slot and the arbiter
+  // ===========================================================================
+  // Expected sequence per line: ACT, read, rewrite after a correctable error,
+  // PRE. A candidate that issued in the previous cycle is still shown for one
+  // cycle and is skipped, as the arbiter drops it.
+  sb_state_e                   sb_state;
+  rank_t                       sb_rank;
+  int                          sb_left;
+  int                          sb_lines;
+  int                          sb_count;
+  int                          sb_stop_at;
+  int                          sb_due;
+  int                          sb_rd_earliest;
+  int                          sb_act_nck;
+  int                          sb_pa_cycle;
+  int                          sb_cas_cycle;
+  int                          sb_end_cycle;
+  logic        [LineWidth-1:0] sb_fix;
+  walk_t                       sb_walk         [NumRanks];
+  bit                          sb_busy         [int];
+  bit                          sb_stop_seen    [int];
+  plant_e                      sb_plant        [       $];
+
+  // Directed slot request, taken when the model is idle
+  bit                          sb_req;
+  rank_t                       sb_req_rank;
+  int                          sb_req_count;
+
+  int unsigned                 n_scrub_lines;
+  int unsigned                 n_scrub_rewrite;
+  int unsigned                 n_scrub_ce;
+  int unsigned                 n_scrub_ue;
+  int unsigned                 n_scrub_lost;
+  int unsigned                 n_scrub_stop;
+  int unsigned                 n_scrub_slots;
+
+  function automatic walk_t walk_at(rank_t rank, int ahead);
+    return walk_t'(WalkWidth'(int'(sb_walk[rank]) + ahead));
+  endfunction
+
+  function automatic cas_t scrub_line(bit write);
+    cas_t  cas;
+    walk_t pos;
+    pos           = sb_walk[sb_rank];
+    cas.cycle     = cycle;
+    cas.write     = write;
+    cas.tag       = '0;
+    cas.tag.scrub = 1'b1;
+    cas.loc       = -1;
+    cas.rank      = sb_rank;
+    cas.bg        = pos.bg;
+    cas.ba        = pos.ba;
+    cas.row       = pos.row;
+    cas.col       = pos.col;
+    return cas;
+  endfunction
+
+  function automatic bit cand_is(cand_t cand, cmd_e cmd);
+    walk_t pos;
+    pos = sb_walk[sb_rank];
+    return cand.valid === 1'b1 && cand.cmd === cmd && cand.rank === sb_rank && cand.bg === pos.bg
+        && cand.ba === pos.ba && cand.row === pos.row && (cand.tag.scrub === 1'b1)
+        && (cand.tag.rmw === 1'b0) && (!(cmd inside {CmdRd, CmdWr}) || cand.col === pos.col);
+  endfunction
+
+  // Errors planted in memory on the lines the slot will read
+  task automatic plant_errors(rank_t rank, int count);
+    for (int i = 0; i < count; i++) begin
+      walk_t  pos;
+      int     key;
+      int     beat;
+      int     first;
+      int     second;
+      plant_e kind;
+      pos = walk_at(rank, i);
+      key = addr_key(rank, pos.bg, pos.ba, pos.row, pos.col);
+      kind = (sb_plant.size() != 0) ? sb_plant.pop_front() : plant_e
+          '(($urandom_range(99) < 30) ? PlantCe : ($urandom_range(99) < 15) ? PlantUe : PlantNone);
+      if (!mem.exists(key)) begin
+        mem[key] = ref_encode(random_data(), ecc_on());
+      end
+      if (kind == PlantNone) begin
+        continue;
+      end
+      beat   = $urandom_range(BurstBeats - 1);
+      first  = $urandom_range(BeatWidth - 1);
+      second = (first + 1 + $urandom_range(BeatWidth - 2)) % BeatWidth;
+      mem[key][BeatWidth*beat+first] ^= 1'b1;
+      if (kind == PlantUe) begin
+        mem[key][BeatWidth*beat+second] ^= 1'b1;
+      end
+    end
+  endtask
+
+  // Outputs of cycle c against the model
+  task automatic scrub_check(int c);
+    bit                  stale_pa;
+    bit                  stale_cas;
+    cmd_e                want_pa;
+    cmd_e                want_cas;
+    logic [NumRanks-1:0] busy_exp;
+
+    busy_exp = '0;
+    if (sb_busy.exists(c) && sb_busy[c]) begin
+      busy_exp[sb_rank] = 1'b1;
+    end
+    if (!ScrubEnable) begin
+      busy_exp = '0;
+    end
+    if (scrub_busy !== busy_exp || scrub_mode !== busy_exp) begin
+      fail($sformatf("scrub busy %b mode %b, expected %b", scrub_busy, scrub_mode, busy_exp));
+    end
+    sb_busy.delete(c);
+
+    stale_pa  = (sb_pa_cycle == c);
+    stale_cas = (sb_cas_cycle == c);
+    want_pa   = (sb_state == SbAct) ? CmdAct : (sb_state == SbPre) ? CmdPre : CmdNop;
+    want_cas  = (sb_state == SbRead) ? CmdRd : (sb_state == SbWrite) ? CmdWr : CmdNop;
+
+    // PRE and ACT
+    if (!stale_pa && scrub_pa.valid === 1'b1) begin
+      if (want_pa == CmdNop || !cand_is(scrub_pa, want_pa)) begin
+        fail($sformatf("scrub PRE/ACT candidate %p in state %s", scrub_pa, sb_state.name()));
+      end else if (want_pa == CmdAct && sb_stop_seen.exists(c)) begin
+        fail("scrub ACT offered while scrub_stop is set");
+      end
+    end else if (!stale_pa && want_pa != CmdNop && c >= sb_due
+                 && !(want_pa == CmdAct && sb_stop_seen.exists(
+            c
+        ))) begin
+      fail($sformatf("scrub %s not offered", want_pa.name()));
+    end
+    if (scrub_pa.valid !== 1'b1 && scrub_pa.valid !== 1'b0) begin
+      fail("scrub PRE/ACT valid unknown");
+    end
+
+    // Read and rewrite
+    if (!stale_cas && scrub_cas.valid === 1'b1) begin
+      if (want_cas == CmdNop || !cand_is(scrub_cas, want_cas)) begin
+        fail($sformatf("scrub CAS candidate %p in state %s", scrub_cas, sb_state.name()));
+      end else if (want_cas == CmdRd && c < sb_rd_earliest) begin
+        fail($sformatf(
+             "scrub read offered in cycle %0d, before tRCD allows (%0d)", c, sb_rd_earliest));
+      end
+    end else if (!stale_cas && want_cas != CmdNop && c >= sb_due) begin
+      fail($sformatf("scrub %s not offered", want_cas.name()));
+    end
+    sb_stop_seen.delete(c - 1);
+  endtask
+
+  // Slot start and stop for this cycle
+  task automatic scrub_slot_drive(output logic [NumRanks-1:0] start,
+                                  output logic [NumRanks-1:0] stop);
+    start = '0;
+    stop  = '0;
+    if (sb_state == SbIdle && ScrubEnable && cycle > sb_end_cycle + 1
+        && (sb_req || (traffic && $urandom_range(
+            999
+        ) < scrub_pct))) begin
+      sb_rank    = sb_req ? sb_req_rank : rank_t'(2 + $urandom_range(1));
+      sb_count   = sb_req ? sb_req_count : 1 + $urandom_range(14);
+      sb_stop_at = (!sb_req && $urandom_range(99) < 30) ? cycle + 1 + $urandom_range(300) : -1;
+      sb_req     = 1'b0;
+      sb_left    = sb_count;
+      sb_lines   = 0;
+      plant_errors(sb_rank, sb_count);
+      cfg.refresh.scrub_count <= 4'(sb_count);
+      start[sb_rank]   = 1'b1;
+      sb_state         = SbAct;
+      sb_due           = cycle + 1;
+      sb_busy[cycle+1] = 1'b1;
+      n_scrub_slots++;
+      return;
+    end
+    if (sb_state != SbIdle && sb_stop_at >= 0 && cycle >= sb_stop_at) begin
+      stop[sb_rank]       = 1'b1;
+      sb_stop_seen[cycle] = 1'b1;
+    end
+  endtask
+
+  function automatic void scrub_end();
+    if (sb_stop_at < 0 && sb_lines != sb_count) begin
+      fail($sformatf("scrub slot ended after %0d of %0d lines", sb_lines, sb_count));
+    end
+    if (sb_stop_at >= 0 && sb_lines < sb_count) begin
+      n_scrub_stop++;
+    end
+    sb_state     = SbIdle;
+    sb_end_cycle = cycle;
+  endfunction
+
+  // PRE or ACT of this cycle
+  function automatic issue_t scrub_pa_pick(bit stop);
+    issue_t issue;
+    int     rcd;
+    issue = '0;
+
+    if (sb_state != SbIdle) begin
+      sb_busy[cycle+1] = 1'b1;
+    end
+
+    if (sb_state inside {SbAct, SbPre} && scrub_pa.valid === 1'b1 && sb_pa_cycle != cycle - 1
+        && cand_is(
+            scrub_pa, (sb_state == SbAct) ? CmdAct : CmdPre
+        ) && $urandom_range(
+            99
+        ) < 60) begin
+      issue.valid = 1'b1;
+      issue.cmd   = scrub_pa.cmd;
+      issue.phase = phase_t'($urandom);
+      issue.rank  = scrub_pa.rank;
+      issue.bg    = scrub_pa.bg;
+      issue.ba    = scrub_pa.ba;
+      issue.row   = scrub_pa.row;
+      issue.tag   = scrub_pa.tag;
+      issue.src   = SrcScrub;
+      sb_pa_cycle = cycle;
+      if (sb_state == SbAct) begin
+        rcd            = (int'(issue.phase) + int'(cfg.timing.rcd)) / 4;
+        sb_act_nck     = 4 * cycle + int'(issue.phase);
+        sb_rd_earliest = cycle + ((rcd - 1 > 1) ? rcd - 1 : 1);
+        sb_due         = sb_rd_earliest;
+        sb_state       = SbRead;
+        sb_lines++;
+        n_scrub_lines++;
+      end else begin
+        sb_walk[sb_rank] = walk_at(sb_rank, 1);
+        sb_left--;
+        if (sb_left == 0 || stop) begin
+          sb_busy[cycle+1] = 1'b0;
+          scrub_end();
+        end else begin
+          sb_state = SbAct;
+          sb_due   = cycle + 1;
+        end
+      end
+      return issue;
+    end
+
+    // A stop seen with no line open ends the slot
+    if (sb_state == SbAct && stop) begin
+      sb_busy[cycle+1] = 1'b0;
+      scrub_end();
+    end
+
+    // Other ranks' PRE and ACT, which the scrubber ignores
+    if ($urandom_range(2) == 0) begin
+      issue.valid = 1'b1;
+      issue.cmd   = ($urandom_range(1) == 0) ? CmdAct : CmdPre;
+      issue.phase = phase_t'($urandom);
+      issue.rank  = rank_t'($urandom_range(1));
+      issue.bg    = bg_t'($urandom);
+      issue.ba    = ba_t'($urandom);
+      issue.row   = row_t'($urandom);
+      issue.src   = src_e'($urandom_range(2));
+    end
+    return issue;
+  endfunction
+
+  // Read or rewrite of this cycle, placed on its first legal phase
+  function automatic bit scrub_cas_pick(output issue_t issue);
+    cas_t cas;
+    int   first_phase;
+    issue = '0;
+    if (!(sb_state inside {SbRead, SbWrite}) || scrub_cas.valid !== 1'b1
+        || sb_cas_cycle == cycle - 1 || !cand_is(
+            scrub_cas, (sb_state == SbRead) ? CmdRd : CmdWr
+        ) || $urandom_range(
+            99
+        ) >= 60) begin
+      return 1'b0;
+    end
+    first_phase = 0;
+    if (sb_state == SbRead) begin
+      first_phase = sb_act_nck + int'(cfg.timing.rcd) - 4 * cycle;
+      if (first_phase > 3) begin
+        return 1'b0;
+      end
+      if (first_phase < 0) begin
+        first_phase = 0;
+      end
+    end
+
+    cas           = scrub_line(sb_state == SbWrite);
+    issue.valid   = 1'b1;
+    issue.cmd     = cas.write ? CmdWr : CmdRd;
+    issue.phase   = phase_t'(first_phase + $urandom_range(3 - first_phase));
+    issue.rank    = cas.rank;
+    issue.bg      = cas.bg;
+    issue.ba      = cas.ba;
+    issue.row     = cas.row;
+    issue.col     = cas.col;
+    issue.tag     = cas.tag;
+    issue.src     = SrcScrub;
+    issued[cycle] = cas;
+    sb_cas_cycle  = cycle;
+
+    if (cas.write) begin
+      wr_expect[cycle+WrLineDelay] = ref_encode(sb_fix, ecc_on());
+      mem[cas_key(cas)]            = ref_encode(sb_fix, ecc_on());
+      n_write++;
+      n_scrub_rewrite++;
+      sb_state = SbPre;
+      sb_due   = cycle + 1;
+    end else begin
+      int ret;
+      ret      = cycle + int'($urandom_range(lat_max, lat_min));
+      ret      = (ret > last_ret) ? ret : last_ret + 1;
+      last_ret = ret;
+      pending.push_back('{cas: cas, ret: ret});
+      sb_state = SbData;
+      sb_due   = 1 << 30;
+    end
+    return 1'b1;
+  endfunction
+
+  // A correctable line is rewritten corrected, any other goes to its PRE
+  function automatic void scrub_read_back(result_t r);
+    if (r.log && !r.log_ue) begin
+      n_scrub_ce++;
+      sb_fix   = r.data;
+      sb_state = SbWrite;
+    end else begin
+      n_scrub_ue += r.log_ue;
+      sb_state = SbPre;
+    end
+    sb_due = cycle + 4;
+  endfunction
+
+  function automatic void scrub_read_lost();
+    n_scrub_lost++;
+    sb_state = SbPre;
+    sb_due   = 1 << 30;
+  endfunction
 
   // ===========================================================================
   // Stimulus for one cycle
@@ -540,49 +957,39 @@ module tb_dp;
       cas.loc         = rmw_loc[idx];
       cas.tag.rmw     = 1'b1;
       cas.tag.rmw_idx = rmw_idx_t'(idx);
-      cas.tag.scrub   = rmw_scrub[idx];
       cas.tag.port    = rmw_port[idx];
       cas.tag.slot    = rmw_slot[idx];
       rmw_state[idx]  = RmwIdle;
       return 1'b1;
     end
 
-    // RMW read of a partial write, or of a scrub rewrite
+    // RMW read of a partial write
     idx = pick_rmw(RmwIdle, 1'b0);
     if (idx >= 0 && cycle >= block_until && $urandom_range(99) < rmw_pct) begin
-      cas.write       = 1'b0;
-      cas.tag.rmw     = 1'b1;
-      cas.tag.rmw_idx = rmw_idx_t'(idx);
-      if ($urandom_range(99) < scrub_pct) begin
-        cas.tag.scrub = 1'b1;
-      end else begin
-        slot = free_slot(1'b1, port);
-        if (slot < 0) begin
-          return 1'b0;
-        end
-        cas.tag.port = port;
-        cas.tag.slot = slot_t'(slot);
-        wr_slot_busy[port][slot] = 1'b1;
-        wbuf[port][slot].data    = random_data();
-        wbuf[port][slot].strb    = {$urandom, $urandom};
-        if ($urandom_range(3) == 0) begin
-          wbuf[port][slot].strb = '0;
-        end
+      slot = free_slot(1'b1, port);
+      if (slot < 0) begin
+        return 1'b0;
+      end
+      cas.write                = 1'b0;
+      cas.tag.rmw              = 1'b1;
+      cas.tag.rmw_idx          = rmw_idx_t'(idx);
+      cas.tag.port             = port;
+      cas.tag.slot             = slot_t'(slot);
+      wr_slot_busy[port][slot] = 1'b1;
+      wbuf[port][slot].data    = random_data();
+      wbuf[port][slot].strb    = {$urandom, $urandom};
+      if ($urandom_range(3) == 0) begin
+        wbuf[port][slot].strb = '0;
       end
       rmw_state[idx] = RmwReading;
       rmw_loc[idx]   = cas.loc;
       rmw_port[idx]  = cas.tag.port;
       rmw_slot[idx]  = cas.tag.slot;
-      rmw_scrub[idx] = cas.tag.scrub;
       return 1'b1;
     end
 
     // Plain read or write
     cas.write = ($urandom_range(99) >= read_pct) || cycle < block_until;
-    if (!cas.write && $urandom_range(99) < scrub_pct) begin
-      cas.tag.scrub = 1'b1;
-      return 1'b1;
-    end
     slot = free_slot(cas.write, port);
     if (slot < 0) begin
       return 1'b0;
@@ -619,32 +1026,42 @@ module tb_dp;
     dfi_line_t                     line;
     wbuf_data_t [    NumPorts-1:0] bufs;
     bit                            loss;
+    issue_t                        scrub_issue;
+    logic       [    NumRanks-1:0] start;
+    logic       [    NumRanks-1:0] stop;
 
-    // Command
+    // Scrub slot, then PRE/ACT and CAS
+    scrub_slot_drive(start, stop);
+    scrub_start <= start;
+    scrub_stop  <= stop;
+    pa_issue    <= scrub_pa_pick(stop[sb_rank]);
+
     issue       = '0;
     issue.phase = phase_t'($urandom);
     issue.id    = 5'($urandom);
-    if (next_cas(cas)) begin
+    if (scrub_cas_pick(scrub_issue)) begin
+      // The scrubber's CAS takes this cycle
+      issue = scrub_issue;
+    end else if (next_cas(cas)) begin
+      set_loc_addr(cas);
       issue.valid = 1'b1;
       issue.cmd   = cas.write ? CmdWr : CmdRd;
-      issue.rank  = loc_rank[cas.loc];
-      issue.bg    = loc_bg[cas.loc];
-      issue.ba    = loc_ba[cas.loc];
-      issue.row   = loc_row[cas.loc];
-      issue.col   = loc_col[cas.loc];
+      issue.rank  = cas.rank;
+      issue.bg    = cas.bg;
+      issue.ba    = cas.ba;
+      issue.row   = cas.row;
+      issue.col   = cas.col;
       issue.tag   = cas.tag;
       issued[cycle] = cas;
       if (cas.write) begin
-        if (cas.tag.scrub) begin
-          data = rmw_line[cas.tag.rmw_idx];
-        end else if (cas.tag.rmw) begin
+        if (cas.tag.rmw) begin
           data = merge(rmw_line[cas.tag.rmw_idx], wbuf[cas.tag.port][cas.tag.slot]);
           n_merge++;
         end else begin
           data = wbuf[cas.tag.port][cas.tag.slot].data;
         end
         wr_expect[cycle+WrLineDelay] = ref_encode(data, ecc_on());
-        mem[loc_key(cas.loc)] = ref_encode(data, ecc_on());
+        mem[cas_key(cas)] = ref_encode(data, ecc_on());
         n_write++;
       end else begin
         int ret;
@@ -652,9 +1069,6 @@ module tb_dp;
         ret      = (ret > last_ret) ? ret : last_ret + 1;
         last_ret = ret;
         pending.push_back('{cas: cas, ret: ret});
-      end
-      if (cas.tag.scrub) begin
-        n_scrub++;
       end
     end else if ($urandom_range(1) == 0) begin
       // Other commands are not the data path's business
@@ -682,6 +1096,9 @@ module tb_dp;
       read_t rd;
       rd = pending.pop_front();
       delivered[cycle] = make_return(rd.cas, driven);
+      if (rd.cas.tag.scrub) begin
+        scrub_read_back(delivered[cycle]);
+      end
       line.valid = 1'b1;
       line.data = driven;
       if (lost.size() != 0) begin
@@ -707,7 +1124,9 @@ module tb_dp;
         if (rd.cas.tag.rmw) begin
           n_lost_rmw++;
         end
-        if (rd.cas.tag.rmw || !rd.cas.tag.scrub) begin
+        if (rd.cas.tag.scrub) begin
+          scrub_read_lost();
+        end else begin
           lost.push_back(rd.cas);
         end
       end
@@ -723,6 +1142,7 @@ module tb_dp;
   always @(posedge clk) begin
     if (rst_n) begin
       check_cycle(cycle - 1);
+      scrub_check(cycle - 1);
       drive_cycle();
       cycle <= cycle + 1;
     end
@@ -734,7 +1154,7 @@ module tb_dp;
   task automatic wait_quiet();
     traffic = 1'b0;
     while (in_flight() != 0 || delivered.size() != 0 || wr_expect.size() != 0
-           || issued.size() != 0) begin
+           || issued.size() != 0 || sb_state != SbIdle || sb_req) begin
       @(negedge clk);
     end
     repeat (4) @(negedge clk);
@@ -743,7 +1163,7 @@ module tb_dp;
     end
     // Withdraw the RMW sequences still waiting for their write
     for (int i = 0; i < NumRmw; i++) begin
-      if (rmw_state[i] == RmwStored && !rmw_scrub[i]) begin
+      if (rmw_state[i] == RmwStored) begin
         wr_slot_busy[rmw_port[i]][rmw_slot[i]] = 1'b0;
       end
       rmw_state[i] = RmwIdle;
@@ -781,18 +1201,30 @@ module tb_dp;
 
     cfg            = '0;
     cfg.ecc.ecc_en = 1'b1;
+    cfg.timing.rcd = 8'(10 + $urandom_range(24));
     cas_issue      = '0;
-    rd_line        = '0;
-    rd_sync_loss   = 1'b0;
-    wbuf_data      = '0;
-    cycle          = 0;
-    errors         = 0;
-    last_ret       = 0;
-    block_until    = 0;
-    traffic        = 1'b0;
-    max_in_flight  = 0;
+    pa_issue       = '0;
+    scrub_start    = '0;
+    scrub_stop     = '0;
+    sb_state       = SbIdle;
+    sb_req         = 1'b0;
+    sb_pa_cycle    = -10;
+    sb_cas_cycle   = -10;
+    sb_end_cycle   = -10;
+    for (int r = 0; r < NumRanks; r++) begin
+      sb_walk[r] = '0;
+    end
+    rd_line       = '0;
+    rd_sync_loss  = 1'b0;
+    wbuf_data     = '0;
+    cycle         = 0;
+    errors        = 0;
+    last_ret      = 0;
+    block_until   = 0;
+    traffic       = 1'b0;
+    max_in_flight = 0;
     for (int i = 0; i < NumLocations; i++) begin
-      loc_rank[i] = rank_t'($urandom);
+      loc_rank[i] = rank_t'($urandom_range(1));
       loc_bg[i]   = bg_t'($urandom);
       loc_ba[i]   = ba_t'($urandom);
       loc_row[i]  = row_t'($urandom);
@@ -810,8 +1242,51 @@ module tb_dp;
       fail("not idle after reset");
     end
 
+    // Directed scrub of four lines with a planted correctable error, an
+    // uncorrectable one, a clean line and another correctable one
+    if (ScrubEnable) begin
+      walk_t first;
+      first = sb_walk[2];
+      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
+      sb_plant     = '{PlantCe, PlantUe, PlantNone, PlantCe};
+      sb_req_rank  = 2;
+      sb_req_count = 4;
+      sb_req       = 1'b1;
+      wait_quiet();
+      if (n_scrub_lines != 4 || n_scrub_ce != 2 || n_scrub_ue != 1 || n_scrub_rewrite != 2
+          || n_corrected != 2 || n_failed != 1) begin
+        fail($sformatf(
+             "directed scrub: %0d lines, %0d CE, %0d UE, %0d rewrites",
+             n_scrub_lines,
+             n_scrub_ce,
+             n_scrub_ue,
+             n_scrub_rewrite
+             ));
+      end
+      for (int i = 0; i < 4; i++) begin
+        walk_t   pos;
+        cas_t    cas;
+        result_t r;
+        pos      = walk_t'(WalkWidth'(int'(first) + i));
+        cas.rank = 2;
+        cas.bg   = pos.bg;
+        cas.ba   = pos.ba;
+        cas.row  = pos.row;
+        cas.col  = pos.col;
+        r        = ref_decode(cas, mem[cas_key(cas)]);
+        if (r.log_ue != (i == 1) || (r.log && !r.log_ue)) begin
+          fail($sformatf(
+               "directed scrub: line %0d left with error %0b, uncorrectable %0b", i, r.log, r.log_ue
+               ));
+        end
+      end
+      if (sb_walk[2] != walk_t'(WalkWidth'(int'(first) + 4))) begin
+        fail("directed scrub: walk did not advance by four lines");
+      end
+    end
+
     // Mixed traffic with single and double bit errors
-    knobs(70, 50, 20, 5, 6, 4, 30, 0, 0, 0);
+    knobs(70, 50, 20, 20, 6, 4, 30, 0, 0, 0);
     run(3000);
 
     // Back-to-back CAS, writes only then reads only
@@ -825,25 +1300,27 @@ module tb_dp;
     run(400);
 
     // Read sync loss, with new reads returning while lost ones drain
-    knobs(100, 80, 20, 5, 3, 6, 20, 300, 0, 2);
+    knobs(100, 80, 20, 20, 3, 6, 20, 300, 0, 2);
     run(4000);
 
     // Near the queue depth. Reads resume only after the DFI block, which
     // lasts at least the spread of the PHY read latency.
-    knobs(100, 100, 15, 5, 2, 40, 56, 150, 16, 20);
+    knobs(100, 100, 15, 20, 2, 40, 56, 150, 16, 20);
     run(2000);
 
     // ECC disabled: lines arrive unchecked and the check lane is zero
     cfg.ecc.ecc_en = 1'b0;
-    knobs(70, 50, 20, 5, 6, 4, 30, 20, 0, 4);
+    knobs(70, 50, 20, 20, 6, 4, 30, 20, 0, 4);
     run(1500);
     cfg.ecc.ecc_en = 1'b1;
     mem.delete();
-    knobs(70, 50, 20, 5, 6, 4, 30, 20, 0, 4);
+    knobs(70, 50, 20, 20, 6, 4, 30, 20, 0, 4);
     run(1500);
 
-    $display("tb_dp: %0d writes (%0d merged), %0d port reads, %0d scrub CAS", n_write, n_merge,
-             n_read, n_scrub);
+    $display("tb_dp: %0d writes (%0d merged), %0d port reads", n_write, n_merge, n_read);
+    $display(
+        "tb_dp: %0d scrub slots (%0d stopped early), %0d lines, %0d CE rewritten, %0d UE, %0d lost",
+        n_scrub_slots, n_scrub_stop, n_scrub_lines, n_scrub_rewrite, n_scrub_ue, n_scrub_lost);
     $display("tb_dp: %0d corrected, %0d uncorrectable (%0d RMW withdrawn)", n_corrected, n_failed,
              n_rmw_failed);
     $display("tb_dp: %0d sync losses, %0d reads lost (%0d RMW), %0d lines during a drain", n_loss,
@@ -855,7 +1332,9 @@ module tb_dp;
 
     if (errors == 0 && n_merge > 100 && n_rmw_failed > 5 && n_lost_rmw > 5
         && n_line_during_drain > 5 && n_loss_over_gap > 0 && n_line_at_loss > 0
-        && max_in_flight >= 50 && n_scrub > 20
+        && max_in_flight >= 50
+        && (!ScrubEnable || (n_scrub_lines > 100 && n_scrub_rewrite > 20 && n_scrub_ue > 5
+                             && n_scrub_lost > 0 && n_scrub_stop > 2))
         && ((n_corrected > 100 && n_failed > 20) || !EccEnable)) begin
       $display("TEST PASSED");
       $finish;

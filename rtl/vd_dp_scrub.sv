@@ -1,0 +1,290 @@
+// =============================================================================
+// vd_dp_scrub.sv : patrol scrubber in the refresh slot
+// =============================================================================
+
+`include "vd_assert.svh"
+
+module vd_dp_scrub
+  import vd_pkg::*;
+  import vd_dp_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    // Only tRCD and the scrub count of the active configuration are read
+    input vd_reg_pkg::cfg_t cfg_i,
+    // Tags, ids and addresses of decided commands are not needed here
+    input issue_t           cas_issue_i,
+    input issue_t           pa_issue_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Refresh slot
+    input  logic [NumRanks-1:0] start_i,
+    input  logic [NumRanks-1:0] stop_i,
+    output logic [NumRanks-1:0] busy_o,
+    output logic [NumRanks-1:0] mode_o,
+
+    // Candidates of the rank in scrub
+    output cand_t cas_o,
+    output cand_t pa_o,
+
+    // Read outcome and the corrected line
+    input  scrub_result_t                 result_i,
+    input  logic          [LineWidth-1:0] line_i,
+    output logic          [LineWidth-1:0] line_o,
+    output logic                          idle_o
+);
+
+  localparam int unsigned WaitWidth = 7;
+  localparam int unsigned CountWidth = $bits(cfg_i.refresh.scrub_count);
+
+  // ===========================================================================
+  // Own commands
+  // ===========================================================================
+  logic act_done;
+  logic pre_done;
+  logic rd_done;
+  logic wr_done;
+
+  assign act_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdAct;
+  assign pre_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdPre;
+  assign rd_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdRd;
+  assign wr_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdWr;
+
+  // ===========================================================================
+  // Slot start
+  // ===========================================================================
+  rank_t start_rank;
+
+  always_comb begin
+    start_rank = '0;
+    for (int r = 0; r < NumRanks; r++) begin
+      if (start_i[r]) begin
+        start_rank = rank_t'(r);
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Read outcome
+  // ===========================================================================
+  // The corrected line is kept until its rewrite. One line is in flight at a
+  // time, so a single register serves and the RMW entries are never used.
+  logic                          line_load;
+  logic                          result_valid_q;
+  logic                          rewrite_q;
+  logic          [LineWidth-1:0] line_q;
+
+  assign line_load = result_i.valid && result_i.corrected && !result_i.uncorrectable
+                     && !result_i.lost;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      result_valid_q <= 1'b0;
+      rewrite_q      <= 1'b0;
+    end else begin
+      result_valid_q <= result_i.valid;
+      rewrite_q      <= line_load;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (line_load) begin
+      line_q <= line_i;
+    end
+  end
+
+  assign line_o = line_q;
+
+  // ===========================================================================
+  // Line sequence
+  // ===========================================================================
+  scrub_state_e                                state_q;
+  scrub_state_e                                state_d;
+  rank_t                                       rank_q;
+  rank_t                                       rank_d;
+  logic         [CountWidth-1:0]               left_q;
+  logic         [CountWidth-1:0]               left_d;
+  logic         [ WaitWidth-1:0]               wait_q;
+  logic         [ WaitWidth-1:0]               wait_d;
+  scrub_walk_t  [  NumRanks-1:0]               walk_q;
+  logic                                        walk_step;
+  scrub_walk_t                                 walk_d;
+  logic         [ WaitWidth-1:0]               rcd_cycles;
+  logic                                        stopping;
+
+  // Whole cycles from the ACT's own phase to tRCD. The read is offered one
+  // cycle before that, because the arbiter registers candidates.
+  assign rcd_cycles = WaitWidth'((9'(pa_issue_i.phase) + 9'(cfg_i.timing.rcd)) >> 2);
+  assign stopping   = stop_i[rank_q];
+
+  always_comb begin
+    state_d   = state_q;
+    rank_d    = rank_q;
+    left_d    = left_q;
+    wait_d    = wait_q;
+    walk_step = 1'b0;
+
+    unique case (state_q)
+      ScrubIdle: begin
+        if (|start_i) begin
+          state_d = ScrubAct;
+          rank_d  = start_rank;
+          left_d  = cfg_i.refresh.scrub_count;
+        end
+      end
+      ScrubAct: begin
+        if (act_done) begin
+          state_d = (rcd_cycles > WaitWidth'(2)) ? ScrubRcd : ScrubRead;
+          wait_d  = rcd_cycles - WaitWidth'(2);
+        end else if (stopping || left_q == '0) begin
+          state_d = ScrubIdle;
+        end
+      end
+      ScrubRcd: begin
+        wait_d = wait_q - WaitWidth'(1);
+        if (wait_q <= WaitWidth'(1)) begin
+          state_d = ScrubRead;
+        end
+      end
+      ScrubRead: begin
+        if (rd_done) begin
+          state_d = ScrubData;
+        end
+      end
+      ScrubData: begin
+        if (result_valid_q) begin
+          state_d = rewrite_q ? ScrubWrite : ScrubPre;
+        end
+      end
+      ScrubWrite: begin
+        if (wr_done) begin
+          state_d = ScrubPre;
+        end
+      end
+      ScrubPre: begin
+        if (pre_done) begin
+          walk_step = 1'b1;
+          left_d    = left_q - CountWidth'(1);
+          state_d   = (left_q == CountWidth'(1) || stopping) ? ScrubIdle : ScrubAct;
+        end
+      end
+      default: begin
+        state_d = ScrubIdle;
+      end
+    endcase
+  end
+
+  // Next line of the rank, bank group first
+  assign walk_d = walk_step ? scrub_walk_t'(ScrubWalkWidth'(walk_q[rank_q]) + ScrubWalkWidth'(1))
+                            : walk_q[rank_d];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= ScrubIdle;
+      rank_q  <= '0;
+      left_q  <= '0;
+      wait_q  <= '0;
+      walk_q  <= '0;
+    end else begin
+      state_q <= state_d;
+      rank_q  <= rank_d;
+      left_q  <= left_d;
+      wait_q  <= wait_d;
+      if (walk_step) begin
+        walk_q[rank_q] <= walk_d;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Candidates
+  // ===========================================================================
+  cand_t pa_d;
+  cand_t pa_q;
+  cand_t cas_d;
+  cand_t cas_q;
+
+  always_comb begin
+    pa_d           = '0;
+    pa_d.rank      = rank_d;
+    pa_d.bg        = walk_d.bg;
+    pa_d.ba        = walk_d.ba;
+    pa_d.row       = walk_d.row;
+    pa_d.col       = walk_d.col;
+    pa_d.tag.scrub = 1'b1;
+    cas_d          = pa_d;
+
+    pa_d.valid     = (state_d == ScrubAct) || (state_d == ScrubPre);
+    pa_d.cmd       = (state_d == ScrubAct) ? CmdAct : (state_d == ScrubPre) ? CmdPre : CmdNop;
+    cas_d.valid    = (state_d == ScrubRead) || (state_d == ScrubWrite);
+    cas_d.cmd      = (state_d == ScrubRead) ? CmdRd : (state_d == ScrubWrite) ? CmdWr : CmdNop;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pa_q  <= '0;
+      cas_q <= '0;
+    end else begin
+      pa_q  <= pa_d;
+      cas_q <= cas_d;
+    end
+  end
+
+  // An ACT is withdrawn as soon as scrub_stop rises, so the last line can
+  // start no later than the first cycle of scrub_stop.
+  always_comb begin
+    pa_o = pa_q;
+    if (pa_q.cmd == CmdAct && stop_i[pa_q.rank]) begin
+      pa_o.valid = 1'b0;
+    end
+  end
+
+  assign cas_o = cas_q;
+
+  // ===========================================================================
+  // Slot outputs
+  // ===========================================================================
+  always_comb begin
+    busy_o = '0;
+    if (state_q != ScrubIdle) begin
+      busy_o[rank_q] = 1'b1;
+    end
+  end
+
+  assign mode_o = busy_o;
+  assign idle_o = (state_q == ScrubIdle) && !result_valid_q;
+
+  // ===========================================================================
+  // Assertions
+  // ===========================================================================
+  `VD_ASSERT_ONEHOT0(a_start_onehot, start_i, clk_i, rst_ni)
+  `VD_ASSERT(a_start_when_idle, |start_i |-> state_q == ScrubIdle, clk_i, rst_ni)
+  `VD_ASSERT(a_result_expected, result_i.valid |-> state_q == ScrubData, clk_i, rst_ni)
+  `VD_ASSERT(a_act_expected, act_done |-> state_q == ScrubAct && pa_issue_i.rank == rank_q, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_pre_expected, pre_done |-> state_q == ScrubPre && pa_issue_i.rank == rank_q, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_rd_expected, rd_done |-> state_q == ScrubRead && cas_issue_i.rank == rank_q, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_wr_expected, wr_done |-> state_q == ScrubWrite && cas_issue_i.rank == rank_q, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_ends_precharged, state_q != ScrubIdle && state_d == ScrubIdle |->
+             state_q == ScrubAct || state_q == ScrubPre, clk_i, rst_ni)
+
+  // While the scrubber works on a rank, the rank's own traffic and its
+  // maintenance commands are held, so no port write can fall between a scrub
+  // read and its rewrite.
+  `VD_ASSERT(a_rank_quiet_cas,
+             !(cas_issue_i.valid && cas_issue_i.src != SrcScrub && busy_o[cas_issue_i.rank]),
+             clk_i, rst_ni)
+  `VD_ASSERT(a_rank_quiet_pa,
+             !(pa_issue_i.valid && pa_issue_i.src != SrcScrub && busy_o[pa_issue_i.rank]), clk_i,
+             rst_ni)
+  `VD_ASSERT_KNOWN(a_slot_known, {start_i, stop_i, result_i.valid}, clk_i, rst_ni)
+
+  `VD_COVER(c_rewrite, wr_done, clk_i, rst_ni)
+  `VD_COVER(c_stop_early, state_q == ScrubAct && stopping && left_q != '0, clk_i, rst_ni)
+
+endmodule
