@@ -242,11 +242,17 @@ module vd_ddrc
   cand_t                         scrub_pa;
   cand_t [NumRanks-1:0][1:0]     soft_cas;
   cand_t [NumRanks-1:0][1:0]     soft_pa;
+  logic [NumRanks-1:0]           scrub_start;
+  logic [NumRanks-1:0]           scrub_stop;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Read by the refresh slot once it takes the scrub ports
+  logic [NumRanks-1:0]           scrub_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Patrol scrubber not built yet
-  assign scrub_mode = '0;
-  assign scrub_cas  = '0;
-  assign scrub_pa   = '0;
+  // The refresh slot has no scrub start or stop yet, so the scrubber stays
+  // idle and its candidates stay empty.
+  assign scrub_start = '0;
+  assign scrub_stop  = '0;
 
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
@@ -408,7 +414,7 @@ module vd_ddrc
     .soft_pa_i    (soft_pa),
     .maint_i      (pwr_maint),
     .hold_i       (pwr_hold),
-    .scrub_i      ('0),
+    .scrub_i      (scrub_mode),
     .maint_ack_o  (maint_ack),
     .rd_block_i   (rd_block),
     .cas_issue_o  (cas_issue),
@@ -427,6 +433,13 @@ module vd_ddrc
     .rst_ni        (rst_core_n),
     .cfg_i         (cfg),
     .cas_issue_i   (cas_issue),
+    .pa_issue_i    (pa_issue),
+    .scrub_start_i (scrub_start),
+    .scrub_stop_i  (scrub_stop),
+    .scrub_busy_o  (scrub_busy),
+    .scrub_mode_o  (scrub_mode),
+    .scrub_cas_o   (scrub_cas),
+    .scrub_pa_o    (scrub_pa),
     .wbuf_rd_o     (wbuf_rd),
     .wbuf_data_i   (wbuf_data),
     .wr_line_o     (wr_line),
