@@ -35,6 +35,11 @@ The table lists the tests that fail on the current design.
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
        specification keeps power-down out of the slot. The power unit
        decides its entry from the hold of the previous cycle.
+   * - ``self_refresh`` seed 1, full build
+     - The REF that precedes the SRE of soft rank 3 falls 359 nCK after the
+       slot REF of rank 1 (nCK 45432 and 45791, tRFC 560). The requirements
+       let no two ranks refresh together. The self-refresh entry places its
+       REF outside the rank's own refresh window.
 
 1.2 Missed targets
 ------------------
@@ -118,12 +123,6 @@ The table lists faults found by reading the design that no test shows yet.
      - Refresh and commit requests reach a rank whose CKE the table never
        raised, and a commit then hangs. The specification requires a CKE
        entry for every rank.
-   * - Self-refresh entry REF of a soft rank
-     - The REF that precedes SRE is not placed in the rank's refresh window,
-       so it can fall within tRFC of another rank's slot REF (359 nCK apart
-       in ``self_refresh`` seed 1, tRFC 560). The requirement says no two
-       ranks refresh together. The maintenance monitor counts these overlaps
-       instead of failing.
    * - Complete-bound table for writes
      - Section 12.6 of the specification lists open and close writes without
        the self-refresh PHY-master term X_sr (883 and 918 cycles), while its

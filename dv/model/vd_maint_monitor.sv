@@ -58,7 +58,7 @@ module vd_maint_monitor
   // DFI cycles of every command, per rank and kind
   longint unsigned events                                                 [NumRanks] [NumKinds] [$];
   longint unsigned ref_ncks                                               [NumRanks] [       $];
-  int unsigned     entry_overlaps = 0;
+  int unsigned     ref_overlaps = 0;
   bit              ref_seen                                               [NumRanks];
   bit              cke_q                                                  [NumRanks];
   bit              in_sr                                                  [NumRanks];
@@ -1016,8 +1016,7 @@ module vd_maint_monitor
     ) != 0;
   endfunction
 
-  // No two ranks refresh together. The REF of a self-refresh entry is not
-  // placed in a window, so an overlap with it is counted apart.
+  // No two ranks refresh together, the REF of a self-refresh entry included
   function automatic void check_ref_overlap();
     if (!have_cfg) return;
     for (int r = 0; r < NumRanks; r++) begin
@@ -1029,20 +1028,20 @@ module vd_maint_monitor
             a = ref_ncks[r][i];
             b = ref_ncks[q][j];
             if ((a <= b && b < a + cfg.timing.rfc) || (b <= a && a < b + cfg.timing.rfc)) begin
-              if (entry_ref(r, a) || entry_ref(q, b)) begin
-                entry_overlaps++;
-                $display(
-                    "maint monitor: REF of rank %0d at nCK %0d and of rank %0d at nCK %0d overlap, one is a self-refresh entry",
-                    r, a, q, b);
-              end else begin
-                fail($sformatf(
-                     "REF of rank %0d at nCK %0d and of rank %0d at nCK %0d are less than tRFC apart",
-                     r,
-                     a,
-                     q,
-                     b
-                     ));
-              end
+              ref_overlaps++;
+              fail($sformatf(
+                   "REF of rank %0d at nCK %0d%s and of rank %0d at nCK %0d%s are less than tRFC apart",
+                   r,
+                   a,
+                   entry_ref(
+                       r, a
+                   ) ? " (self-refresh entry)" : "",
+                   q,
+                   b,
+                   entry_ref(
+                       q, b
+                   ) ? " (self-refresh entry)" : ""
+                   ));
             end
           end
         end
@@ -1110,8 +1109,8 @@ module vd_maint_monitor
                k == GrantPhyMstr ? "phymstr_ack" : k == GrantPhyUpd ? "phyupd_ack" : "ctrlupd_req",
                n, low, high, dropped, bare);
     end
-    $display("low-power requests %0d, REF overlaps with a self-refresh entry %0d", lp_spans.size(),
-             entry_overlaps);
+    $display("low-power requests %0d, REF overlaps between ranks %0d", lp_spans.size(),
+             ref_overlaps);
   endfunction
 
 endmodule
