@@ -775,15 +775,48 @@ endtask
 // ===========================================================================
 // commit_refused: every refusal code
 // ===========================================================================
+// Shadow registers as last written, so each case writes only what it changes
+cfg_t shadow_cfg;
+
+task automatic program_changes(cfg_t cfg);
+  reg_write_t old_list[$];
+  reg_write_t new_list[$];
+  cfg_writes(shadow_cfg, old_list);
+  cfg_writes(cfg, new_list);
+  foreach (new_list[i]) begin
+    if (new_list[i].data != old_list[i].data) reg_write(new_list[i].addr, new_list[i].data);
+  end
+  shadow_cfg = cfg;
+endtask
+
+longint unsigned irq_at;
+longint unsigned refusal_limit = longint'(11 * PclkPeriod / ClkPeriod) + 10 + 50 + 2;
+
 task automatic refuse(string what, cfg_t bad, commit_code_e want);
   commit_code_e code;
   test_check(
       expected_commit(bad) == want, $sformatf(
       "%s: model gives code %0d, the case is written for %0d", what, expected_commit(bad), want));
-  program_cfg(bad);
+  program_changes(bad);
+  irq_at = 0;
+  fork
+    begin
+      @(posedge clk iff irq);
+      irq_at = now_cycle;
+    end
+  join_none
   commit(code);
   $display("commit_refused: %s: code %0d, expected %0d", what, code, want);
   test_check(code == want, $sformatf("%s: commit returned %0d, expected %0d", what, code, want));
+
+  // The COMMIT write ends within 11 pclk and 10 clk cycles, and the check
+  // within 50 more, so the interrupt rises soon after
+  test_check(irq_at > commit_lo && irq_at - commit_lo <= refusal_limit, $sformatf(
+             "%s: interrupt %0d cycles after the COMMIT write began, limit %0d",
+             what,
+             irq_at - commit_lo,
+             refusal_limit
+             ));
 
   // The active configuration still carries traffic
   write_line(0, 8'h00, port_cell(0, 0, 1, 0));
@@ -794,10 +827,14 @@ endtask
 task automatic test_commit_refused();
   cfg_t good;
   cfg_t bad;
+  cfg_t quad;
+  cfg_t wide;
 
   good = make_cfg("h4");
-  start_watchdog(200000);
+  start_watchdog(400000);
   bring_up(good);
+  shadow_cfg = good;
+  reg_write(RegIrqEnable, 32'(1) << IrqCommit);
 
   bad = good;
   bad.port[1].bank_tbl = good.port[0].bank_tbl;
@@ -867,12 +904,79 @@ task automatic test_commit_refused();
   bad.timing.cl = bad.timing.cwl + bad.timing.rtr + 2;
   refuse("overlap and timing, lowest code", bad, CommitOverlap);
 
+  // The check compares pairs of ports, so every pair gets an overlap of its
+  // own: equal windows on each pair, a shared bank on each pair of one rank
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      bad = good;
+      bad.port[q].base = good.port[p].base;
+      refuse($sformatf("windows of ports %0d and %0d", p, q), bad, CommitOverlap);
+    end
+  end
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      if (good.port[q].rank != good.port[p].rank) continue;
+      bad = good;
+      bad.port[q].bank_tbl[5] = good.port[p].bank_tbl[1];
+      refuse($sformatf("bank shared by ports %0d and %0d", p, q), bad, CommitOverlap);
+    end
+  end
+
+  // Four ports on rank 0 with one bank per bank group each, so that ports
+  // that are not neighbours share a rank
+  quad = good;
+  for (int p = 0; p < 4; p++) begin
+    quad.port[p].rank       = 2'd0;
+    quad.port[p].banks_log2 = 3'd2;
+    quad.port[p].bank_tbl   = '0;
+    for (int i = 0; i < 4; i++) quad.port[p].bank_tbl[i] = 4'(4 * i + p);
+  end
+  test_check(expected_commit(quad) == CommitOk, "model refuses four ports on rank 0");
+  for (int p = 0; p < 4; p++) begin
+    for (int q = 0; q < 4; q++) begin
+      if (q == p) continue;
+      bad = quad;
+      bad.port[q].bank_tbl[q] = quad.port[p].bank_tbl[p];
+      refuse($sformatf("bank shared by ports %0d and %0d of rank 0", p, q), bad, CommitOverlap);
+    end
+  end
+
+  // Likewise every pair of used entries, across two tables and within one
+  for (int i = 0; i < (1 << good.port[0].banks_log2); i++) begin
+    for (int j = 0; j < (1 << good.port[1].banks_log2); j++) begin
+      bad = good;
+      bad.port[1].bank_tbl[j] = good.port[0].bank_tbl[i];
+      refuse($sformatf("entry %0d of port 0 in entry %0d of port 1", i, j), bad, CommitOverlap);
+    end
+  end
+  for (int i = 0; i < (1 << good.port[2].banks_log2); i++) begin
+    for (int j = i + 1; j < (1 << good.port[2].banks_log2); j++) begin
+      bad = good;
+      bad.port[2].bank_tbl[j] = good.port[2].bank_tbl[i];
+      refuse($sformatf("entry %0d of port 2 repeated in entry %0d", i, j), bad, CommitOverlap);
+    end
+  end
+
+  // A table of 16 entries on a rank of its own
+  wide = good;
+  wide.port[1].enable = 1'b0;
+  wide.port[0].banks_log2 = 3'd4;
+  for (int i = 0; i < NumBanks; i++) wide.port[0].bank_tbl[i] = 4'(i);
+  test_check(expected_commit(wide) == CommitOk, "model refuses a table of 16 entries");
+  for (int i = 0; i < NumBanks; i++) begin
+    for (int j = i + 1; j < NumBanks; j++) begin
+      bad = wide;
+      bad.port[0].bank_tbl[j] = wide.port[0].bank_tbl[i];
+      refuse($sformatf("entry %0d of 16 repeated in entry %0d", i, j), bad, CommitOverlap);
+    end
+  end
+
   // Budget met exactly
   good.pwr.pd_en[1]       = 1'b1;
   good.pwr.hard_bound[1]  = 16'd100;
   good.pwr.hard_budget[1] = 16'd100 + 16'(pd_exit_cycles(good));
   test_check(expected_commit(good) == CommitOk, "model refuses the good configuration");
-  program_cfg(good);
+  program_changes(good);
   commit_expect(good, CommitOk);
   write_line(3, 8'h00, port_cell(3, 0, 0, 0));
   read_line(3, 8'h01, port_cell(3, 0, 0, 0));
