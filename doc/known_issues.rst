@@ -166,10 +166,6 @@ and are not waived.
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
        finish within its 15-minute limit.
-   * - M12 (vd_ref_upd)
-     - The controller-update timeout never counts. The PHY models always
-       acknowledge a controller update, so the timeout path is not
-       exercised.
    * - M29 (vd_arb)
      - The rank in turn no longer issues on its own turn when it can issue
        but not follow within tRTR. Other ranks then fill the bus and every

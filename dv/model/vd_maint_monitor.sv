@@ -225,6 +225,26 @@ module vd_maint_monitor
     return normal_seen[rank] ? longint'(last_normal[rank]) : -1;
   endfunction
 
+  // First normal command of any rank in a cycle at or after a cycle, or -1
+  function automatic longint first_normal_from(longint at);
+    longint first;
+    cmd_e   kinds  [4];
+    first = -1;
+    kinds = '{CmdAct, CmdPre, CmdRd, CmdWr};
+    for (int r = 0; r < NumRanks; r++) begin
+      foreach (kinds[k]) begin
+        int i;
+        i = lower_index(r, int'(kinds[k]), at);
+        if (i < events[r][int'(kinds[k])].size()) begin
+          if (first < 0 || longint'(events[r][int'(kinds[k])][i]) < first) begin
+            first = longint'(events[r][int'(kinds[k])][i]);
+          end
+        end
+      end
+    end
+    return first;
+  endfunction
+
   // ===========================================================================
   // DFI decode
   // ===========================================================================
