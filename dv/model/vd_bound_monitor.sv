@@ -11,7 +11,8 @@ module vd_bound_monitor
     input logic                    clk_i,
     input logic                    rst_ni,
     input logic     [NumPorts-1:0] start_i,
-    input dfi_out_t                dfi_i
+    input dfi_out_t                dfi_i,
+    input logic     [NumRanks-1:0] scrub_i
 );
 
   // ===========================================================================
@@ -229,7 +230,7 @@ module vd_bound_monitor
 
     if (log_cas) cas_log.push_back('{at, phase, rank, bank, write});
     rank_cas[rank]++;
-    if (!cfg.rank_hard[rank]) return;
+    if (!cfg.rank_hard[rank] || scrub_i[rank]) return;
 
     owner = bank_owner(cfg, rank, bank);
     if (owner < 0) begin

@@ -10,8 +10,9 @@ module vd_maint_monitor
 (
     input logic     clk_i,
     input logic     rst_ni,
-    input dfi_out_t dfi_i,
-    input dfi_in_t  phy_i
+    input  dfi_out_t            dfi_i,
+    input  dfi_in_t             phy_i,
+    output logic [NumRanks-1:0] scrub_o
 );
 
   // ===========================================================================
@@ -40,6 +41,29 @@ module vd_maint_monitor
     longint unsigned rise;
     longint unsigned fall;
   } span_t;
+
+  // ACT, PRE, RD and WR of a rank with their bank, row and column
+  typedef struct {
+    longint unsigned cycle;
+    int              phase;
+    cmd_e            kind;
+    logic [3:0]      bank;
+    row_t            row;
+    lcol_t           col;
+    bit              scrub;
+  } access_t;
+
+  // From the PREA of a slot to its REF, or to the grant of a PHY master
+  typedef struct {
+    int              rank;
+    longint unsigned open;
+    longint unsigned close;
+    cmd_e            close_kind;
+    int unsigned     reads;
+    int unsigned     writes;
+    int unsigned     lines;
+    int unsigned     count;     // SCRUB_COUNT when the phase opened
+  } scrub_phase_t;
 
   cfg_t            cfg;
   cfg_t            next_cfg;  // commit in progress, either may be active
@@ -102,6 +126,15 @@ module vd_maint_monitor
   // Counts for the tests
   int unsigned     count                                                  [NumRanks] [NumKinds];
 
+  // Scrub phases: after the PREA of a refresh slot with scrubbing on, the
+  // ACT, PRE, RD and WR of the rank up to its REF are the scrubber's
+  access_t         accesses                                               [NumRanks] [       $];
+  longint unsigned scrub_events                                           [NumRanks] [NumKinds] [$];
+  row_t            bank_row                                               [NumRanks] [NumBanks];
+  bit              in_scrub                                               [NumRanks];
+  int              phase_index                                            [NumRanks];
+  scrub_phase_t    scrub_phases                                           [       $];
+
   function automatic void fail(string msg);
     errors++;
     if (errors <= MaxReport) $error("maint monitor: cycle %0d: %s", cycle, msg);
@@ -109,6 +142,8 @@ module vd_maint_monitor
 
   function automatic void clear();
     foreach (events[r, k]) events[r][k].delete();
+    foreach (scrub_events[r, k]) scrub_events[r][k].delete();
+    scrub_phases.delete();
     foreach (count[r, k]) count[r][k] = 0;
     for (int r = 0; r < NumRanks; r++) begin
       ref_seen[r]    = 1'b0;
@@ -118,6 +153,9 @@ module vd_maint_monitor
       srx_seen[r]    = 1'b0;
       sr_spans[r].delete();
       ref_ncks[r].delete();
+      accesses[r].delete();
+      in_scrub[r]    = 1'b0;
+      phase_index[r] = -1;
       for (int b = 0; b < NumBanks; b++) bank_open[r][b] = 1'b0;
     end
     grants.delete();
@@ -253,15 +291,111 @@ module vd_maint_monitor
   endfunction
 
   function automatic void record(int rank, cmd_e kind, int phase);
-    events[rank][int'(kind)].push_back(cycle);
-    count[rank][int'(kind)]++;
+    bit scrub;
+    scrub        = is_normal(kind) && in_scrub[rank];
     last_command = cycle;
     command_seen = 1'b1;
-    if (is_normal(kind)) begin
+    if (scrub) begin
+      scrub_events[rank][int'(kind)].push_back(cycle);
+    end else begin
+      events[rank][int'(kind)].push_back(cycle);
+      count[rank][int'(kind)]++;
+    end
+    if (is_normal(kind) && !scrub) begin
       last_normal[rank] = cycle;
       normal_seen[rank] = 1'b1;
     end
     check_command(rank, kind, 4 * cycle + phase);
+
+    if ((kind == CmdRef || kind == CmdSre) && in_scrub[rank]) close_scrub(rank, kind);
+    if (kind == CmdPrea && scrub_armed()) open_scrub(rank);
+  endfunction
+
+  // ===========================================================================
+  // Scrub phases
+  // ===========================================================================
+  function automatic bit scrub_on(cfg_t c);
+    return ScrubEnable && c.refresh.ref_en && c.refresh.scrub_en && c.refresh.scrub_count != 0;
+  endfunction
+
+  // A commit in progress issues PREA of its own, and its configuration is
+  // the one the test expects next
+  function automatic bit scrub_armed();
+    return ready && have_cfg && !next_valid && scrub_on(cfg);
+  endfunction
+
+  function automatic void open_scrub(int rank);
+    if (in_scrub[rank]) close_scrub(rank, CmdPrea);
+    in_scrub[rank]    = 1'b1;
+    phase_index[rank] = scrub_phases.size();
+    scrub_phases.push_back('{rank: rank, open: cycle, close: 0, close_kind: CmdNop, reads: 0,
+                             writes: 0, lines: 0, count: cfg.refresh.scrub_count});
+  endfunction
+
+  function automatic void close_scrub(int rank, cmd_e kind);
+    if (phase_index[rank] >= 0) begin
+      scrub_phases[phase_index[rank]].close      = cycle;
+      scrub_phases[phase_index[rank]].close_kind = kind;
+    end
+    in_scrub[rank]    = 1'b0;
+    phase_index[rank] = -1;
+  endfunction
+
+  // Every line is an ACT, a RD, at most one WR of the line just read, and a
+  // PRE of the bank, all inside the phase
+  function automatic void scrub_access(int rank, access_t a);
+    int k;
+    k = phase_index[rank];
+    if (k < 0) return;
+    case (a.kind)
+      CmdAct: scrub_phases[k].lines++;
+      CmdRd:  scrub_phases[k].reads++;
+      CmdWr: begin
+        bit matched;
+        matched = 1'b0;
+        for (int i = accesses[rank].size() - 1; i >= 0; i--) begin
+          if (accesses[rank][i].cycle < scrub_phases[k].open) break;
+          if (accesses[rank][i].scrub && accesses[rank][i].bank == a.bank
+              && accesses[rank][i].kind inside {CmdRd, CmdWr}) begin
+            matched = accesses[rank][i].kind == CmdRd && accesses[rank][i].col == a.col;
+            break;
+          end
+        end
+        if (!matched) begin
+          fail($sformatf(
+               "scrub WR of rank %0d bank %0h row %0d column %0d is not the rewrite of the line just read",
+               rank,
+               a.bank,
+               a.row,
+               a.col
+               ));
+        end
+        scrub_phases[k].writes++;
+      end
+      default: ;
+    endcase
+  endfunction
+
+  function automatic int scrub_count_in(int rank, cmd_e kind, longint lo, longint hi);
+    int n;
+    n = 0;
+    foreach (scrub_events[rank][int'(kind)][i]) begin
+      if (longint'(scrub_events[rank][int'(kind)][i]) >= lo
+          && longint'(scrub_events[rank][int'(kind)][i]) <= hi)
+        n++;
+    end
+    return n;
+  endfunction
+
+  // Scrub reads and writes of a rank after a cycle, in order
+  function automatic void scrub_accesses(int rank, longint after, output access_t list[$]);
+    list.delete();
+    foreach (accesses[rank][i]) begin
+      if (accesses[rank][i].scrub && longint'(accesses[rank][i].cycle) > after
+          && accesses[rank][i].kind inside {CmdRd, CmdWr}) begin
+        list.push_back(accesses[rank][i]);
+      end
+    end
   endfunction
 
   function automatic cmd_e decode(dfi_cmd_t bus);
@@ -294,12 +428,27 @@ module vd_maint_monitor
         record(r, in_sr[r] ? CmdSrx : CmdPdx, phase);
       end
       cke_q[r] = bus.cke[r];
+      if (selected && is_normal(kind)) begin
+        access_t a;
+        a.cycle = cycle;
+        a.phase = phase;
+        a.kind  = kind;
+        a.bank  = {bus.bg, bus.bank};
+        a.row   = (kind == CmdAct) ? row_t'(bus.address) : bank_row[r][{bus.bg, bus.bank}];
+        a.col   = lcol_t'(bus.address[9:3]);
+        a.scrub = in_scrub[r];
+        if (a.scrub) scrub_access(r, a);
+        accesses[r].push_back(a);
+      end
       if (selected && kind != CmdNop) record(r, kind, phase);
       if (selected) begin
         logic [3:0] bank;
         bank = {bus.bg, bus.bank};
         case (kind)
-          CmdAct: bank_open[r][bank] = 1'b1;
+          CmdAct: begin
+            bank_open[r][bank] = 1'b1;
+            bank_row[r][bank]  = row_t'(bus.address);
+          end
           CmdPre: bank_open[r][bank] = 1'b0;
           CmdPrea: for (int b = 0; b < NumBanks; b++) bank_open[r][b] = 1'b0;
           CmdRd, CmdWr: if (bus.address[10]) bank_open[r][bank] = 1'b0;
@@ -406,7 +555,10 @@ module vd_maint_monitor
         if (k == GrantPhyMstr && !(phymstr_req_q && phymstr_req_q2)) begin
           fail("phymstr_ack rises without a PHY master request");
         end
-        if (k == GrantPhyMstr) check_ranks_closed(g.self_refresh);
+        if (k == GrantPhyMstr) begin
+          check_ranks_closed(g.self_refresh);
+          for (int r = 0; r < NumRanks; r++) if (in_scrub[r]) close_scrub(r, CmdNop);
+        end
         if (k == GrantCtrl) begin
           ctrl_ack_seen = 1'b0;
           ctrl_ack_fell = 1'b0;
@@ -564,6 +716,10 @@ module vd_maint_monitor
   end
 
   always @(posedge clk_i) cycle <= cycle + 1;
+
+  for (genvar r = 0; r < NumRanks; r++) begin : g_scrub
+    assign scrub_o[r] = in_scrub[r];
+  end
 
   // ===========================================================================
   // Frame rules, for one assumed origin
@@ -744,6 +900,18 @@ module vd_maint_monitor
                      commands_in(
                          k, w - 40, hi
                      )
+                     ));
+            end
+            if (scrub_on(cfg) && scrub_count_in(k, CmdRd, lo, hi) != int'(cfg.refresh.scrub_count)) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s holds %0d scrub reads, SCRUB_COUNT is %0d",
+                     where,
+                     scrub_count_in(
+                         k, CmdRd, lo, hi
+                     ),
+                     cfg.refresh.scrub_count
                      ));
             end
             if (count_in(k, CmdZqcs, lo, hi) > 1 || (zq_at >= 0 && zq_at < ref_at)) begin
@@ -962,6 +1130,41 @@ module vd_maint_monitor
       end
     end
 
+    // Every scrub command inside a refresh slot of its rank
+    for (int r = 0; r < NumRanks; r++) begin
+      cmd_e kinds[4];
+      kinds = '{CmdAct, CmdPre, CmdRd, CmdWr};
+      foreach (kinds[k]) begin
+        foreach (scrub_events[r][int'(kinds[k])][i]) begin
+          longint at;
+          longint pos;
+          longint n;
+          longint offset;
+          bit     allowed;
+          at = longint'(scrub_events[r][int'(kinds[k])][i]);
+          if (at < from || at >= upto) continue;
+          pos    = frame_pos(at, origin, frame);
+          n      = pos / window;
+          offset = pos - n * window;
+          if (cfg.rank_hard[r]) allowed = (n == 2 * r);
+          else allowed = (n % 2 == 1 && n != 1) || (n % 2 == 0 && !cfg.rank_hard[n/2]);
+          if (offset < 4 || offset > slot[r] + 3) allowed = 1'b0;
+          if (!allowed) begin
+            bad++;
+            if (verbose)
+              fail($sformatf(
+                   "scrub %s of rank %0d in cycle %0d, window %0d offset %0d",
+                   kinds[k].name(),
+                   r,
+                   at,
+                   n,
+                   offset
+                   ));
+          end
+        end
+      end
+    end
+
     // A soft rank out of self-refresh takes at least one REF per frame
     if (cfg.refresh.ref_en) begin
       for (int r = 0; r < NumRanks; r++) begin
@@ -1069,6 +1272,31 @@ module vd_maint_monitor
     end
   endfunction
 
+  // A slot reads SCRUB_COUNT lines, one ACT and one RD each, and a PHY
+  // master or a self-refresh entry none
+  function automatic void check_scrub_phases();
+    foreach (scrub_phases[i]) begin
+      scrub_phase_t ph;
+      int unsigned  want;
+      ph = scrub_phases[i];
+      if (ph.close == 0) continue;
+      want = ph.count;
+      if (ph.close_kind != CmdRef || entry_ref(ph.rank, 4 * ph.close)) want = 0;
+      if (ph.reads != want || ph.lines != ph.reads) begin
+        fail($sformatf(
+             "rank %0d: %0d scrub reads and %0d ACT from the PREA in cycle %0d to the %s in cycle %0d, expected %0d",
+             ph.rank,
+             ph.reads,
+             ph.lines,
+             ph.open,
+             ph.close_kind == CmdNop ? "PHY master grant" : ph.close_kind.name(),
+             ph.close,
+             want
+             ));
+      end
+    end
+  endfunction
+
   // Close the run: fail when no origin fits every frame rule
   function automatic void finish(longint upto);
     longint lo;
@@ -1076,6 +1304,7 @@ module vd_maint_monitor
     int     best;
     longint best_origin;
     check_ref_overlap();
+    check_scrub_phases();
     if (!origin_known || !ready || !have_cfg) return;
     if (!cfg.refresh.ref_en && update_slot_len(cfg) == 0) return;
     feasible_origins(upto, lo, hi, best, best_origin);

@@ -166,18 +166,23 @@ module tb_top;
       .axi_rsp_i(axi_rsp)
   );
 
+  // CAS commands of a rank in its scrub phase belong to no port
+  logic [NumRanks-1:0] scrub_phase;
+
   vd_bound_monitor u_bound (
       .clk_i  (clk),
       .rst_ni (rst_n),
       .start_i(trace_start),
-      .dfi_i  (dfi_out)
+      .dfi_i  (dfi_out),
+      .scrub_i(scrub_phase)
   );
 
   vd_maint_monitor u_maint (
-      .clk_i (clk),
-      .rst_ni(rst_n),
-      .dfi_i (dfi_out),
-      .phy_i (dfi_in)
+      .clk_i  (clk),
+      .rst_ni (rst_n),
+      .dfi_i  (dfi_out),
+      .phy_i  (dfi_in),
+      .scrub_o(scrub_phase)
   );
 
   // ===========================================================================
