@@ -42,17 +42,6 @@ module vd_maint_monitor
     longint unsigned fall;
   } span_t;
 
-  // ACT, PRE, RD and WR of a rank with their bank, row and column
-  typedef struct {
-    longint unsigned cycle;
-    int              phase;
-    cmd_e            kind;
-    logic [3:0]      bank;
-    row_t            row;
-    lcol_t           col;
-    bit              scrub;
-  } access_t;
-
   // From the PREA of a slot to its REF, or to the grant of a PHY master
   typedef struct {
     int              rank;
@@ -128,7 +117,7 @@ module vd_maint_monitor
 
   // Scrub phases: after the PREA of a refresh slot with scrubbing on, the
   // ACT, PRE, RD and WR of the rank up to its REF are the scrubber's
-  access_t         accesses                                               [NumRanks] [       $];
+  dram_access_t         accesses                                               [NumRanks] [       $];
   longint unsigned scrub_events                                           [NumRanks] [NumKinds] [$];
   row_t            bank_row                                               [NumRanks] [NumBanks];
   bit              in_scrub                                               [NumRanks];
@@ -343,7 +332,7 @@ module vd_maint_monitor
 
   // Every line is an ACT, a RD, at most one WR of the line just read, and a
   // PRE of the bank, all inside the phase
-  function automatic void scrub_access(int rank, access_t a);
+  function automatic void scrub_access(int rank, dram_access_t a);
     int k;
     k = phase_index[rank];
     if (k < 0) return;
@@ -388,7 +377,7 @@ module vd_maint_monitor
   endfunction
 
   // Scrub reads and writes of a rank after a cycle, in order
-  function automatic void scrub_accesses(int rank, longint after, output access_t list[$]);
+  function automatic void scrub_accesses(int rank, longint after, output dram_access_t list[$]);
     list.delete();
     foreach (accesses[rank][i]) begin
       if (accesses[rank][i].scrub && longint'(accesses[rank][i].cycle) > after
@@ -429,7 +418,7 @@ module vd_maint_monitor
       end
       cke_q[r] = bus.cke[r];
       if (selected && is_normal(kind)) begin
-        access_t a;
+        dram_access_t a;
         a.cycle = cycle;
         a.phase = phase;
         a.kind  = kind;

@@ -985,6 +985,21 @@ package vd_ref_pkg;
   endfunction
 
   // ===========================================================================
+  // Scrubber
+  // ===========================================================================
+
+  // ACT, PRE, RD and WR of a rank at the DFI, with bank, row and line column
+  typedef struct {
+    longint unsigned cycle;
+    int              phase;
+    cmd_e            kind;
+    logic [3:0]      bank;
+    row_t            row;
+    lcol_t           col;
+    bit              scrub;
+  } dram_access_t;
+
+  // ===========================================================================
   // Timing sets
   // ===========================================================================
 
