@@ -109,6 +109,7 @@ module tb_hcmd;
   int unsigned                n_prea;
   int unsigned                n_prea_start;
   int unsigned                n_reopen;
+  int unsigned                n_scrub;
   int unsigned                n_back_to_back;
   int unsigned                n_stale_drop;
 
@@ -299,6 +300,22 @@ module tb_hcmd;
         pa.tag   = h.tag;
         pa.src   = SrcHard;
         pa.id    = 5'(p);
+      end else if ($urandom_range(99, 0) < 4) begin
+        // Scrub PRE or ACT in a bank of a hard port, which the port must follow
+        int    p;
+        bank_t b;
+        p = $urandom_range(NumHard - 1, 0);
+        b = cfg.port[p].bank_tbl[$urandom_range((1 << cfg.port[p].banks_log2) - 1, 0)];
+        if (!cas_rank[cfg.port[p].rank]) begin
+          pa.valid = 1'b1;
+          pa.cmd   = bank_open[cfg.port[p].rank][b] ? CmdPre : CmdAct;
+          pa.rank  = cfg.port[p].rank;
+          pa.bg    = b[3:2];
+          pa.ba    = b[1:0];
+          pa.row   = row_t'($urandom_range(RowChoices - 1, 0) * 1031 + 17);
+          pa.src   = SrcScrub;
+          n_scrub++;
+        end
       end else if ($urandom_range(99, 0) < 5) begin
         bank_t b;
         b = bank_t'($urandom);
@@ -587,6 +604,8 @@ module tb_hcmd;
     $display("tb_hcmd: %0d partial, %0d withdrawn, %0d RMW re-opened", n_partial, n_unc, n_reopen);
     $display("tb_hcmd: %0d PREA, %0d at a start, %0d back-to-back, %0d stale drops", n_prea,
              n_prea_start, n_back_to_back, n_stale_drop);
+    $display("tb_hcmd: %0d scrub PRE or ACT in hard banks", n_scrub);
+    if (n_scrub == 0) fail("no scrub command in a hard bank");
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
