@@ -103,8 +103,20 @@ module vd_hcmd
     logic lookup_open;
     row_t lookup_row;
 
-    assign lookup_open = open_eff[req_i[p].rank][{req_i[p].bg, req_i[p].ba}];
-    assign lookup_row  = row_eff[req_i[p].rank][{req_i[p].bg, req_i[p].ba}];
+    // The registered command is applied after the table select, so the
+    // wide row mux starts from the table registers.
+    logic  rank_hit;
+    logic  act_hit;
+    logic  close_hit;
+    bank_t bank;
+
+    assign bank        = {req_i[p].bg, req_i[p].ba};
+    assign rank_hit    = pa_q.valid && (pa_q.rank == req_i[p].rank);
+    assign act_hit     = rank_hit && (pa_q.cmd == CmdAct) && (pa_q.bank == bank);
+    assign close_hit   = rank_hit && ((pa_q.cmd == CmdPrea) ||
+                                      ((pa_q.cmd == CmdPre) && (pa_q.bank == bank)));
+    assign lookup_open = act_hit || (open_q[req_i[p].rank][bank] && !close_hit);
+    assign lookup_row  = act_hit ? pa_q.row : row_q[req_i[p].rank][bank];
 
     vd_hcmd_req #(
         .PortId(p)

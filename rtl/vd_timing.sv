@@ -211,51 +211,91 @@ module vd_timing
   // Banks. tRCD and tRAS run out a fixed time before tRC of the same ACT, so
   // they are read from the tRC counter.
   cnt_t rc_q[Ranks][NumBanks];
+  cnt_t rc_now[Ranks][NumBanks];
   cnt_t rp_q[Ranks][NumBanks];
+  cnt_t rp_now[Ranks][NumBanks];
   cnt_t rtp_q[Ranks][NumBanks];
+  cnt_t rtp_now[Ranks][NumBanks];
   cnt_t wr_q[Ranks][NumBanks];
+  cnt_t wr_now[Ranks][NumBanks];
   logic [NumBanks-1:0] open_q[Ranks];
+  logic [NumBanks-1:0] open_now[Ranks];
 
   // Bank groups
   cnt_t rrd_l_q[Ranks][NumBankGroups];
+  cnt_t rrd_l_now[Ranks][NumBankGroups];
   cnt_t rd_rd_l_q[Ranks][NumBankGroups];
+  cnt_t rd_rd_l_now[Ranks][NumBankGroups];
   cnt_t rd_wr_l_q[Ranks][NumBankGroups];
+  cnt_t rd_wr_l_now[Ranks][NumBankGroups];
   cnt_t wr_rd_l_q[Ranks][NumBankGroups];
+  cnt_t wr_rd_l_now[Ranks][NumBankGroups];
   cnt_t wr_wr_l_q[Ranks][NumBankGroups];
+  cnt_t wr_wr_l_now[Ranks][NumBankGroups];
 
   // Ranks
   cnt_t rrd_s_q[Ranks];
+  cnt_t rrd_s_now[Ranks];
   cnt_t faw_q[Ranks][4];  // last four ACTs, newest first
+  cnt_t faw_now[Ranks][4];
   cnt_t rd_rd_s_q[Ranks];
+  cnt_t rd_rd_s_now[Ranks];
   cnt_t rd_wr_s_q[Ranks];
+  cnt_t rd_wr_s_now[Ranks];
   cnt_t wr_rd_s_q[Ranks];
+  cnt_t wr_rd_s_now[Ranks];
   cnt_t wr_wr_s_q[Ranks];
+  cnt_t wr_wr_s_now[Ranks];
   cnt_t ras_any_q[Ranks];
+  cnt_t ras_any_now[Ranks];
   cnt_t rtp_any_q[Ranks];
+  cnt_t rtp_any_now[Ranks];
   cnt_t wr_any_q[Ranks];
+  cnt_t wr_any_now[Ranks];
   cnt_t rp_any_q[Ranks];
+  cnt_t rp_any_now[Ranks];
   cnt_t rdpden_q[Ranks];
+  cnt_t rdpden_now[Ranks];
   cnt_t wrpden_q[Ranks];
+  cnt_t wrpden_now[Ranks];
   cnt_t xp_q[Ranks];
+  cnt_t xp_now[Ranks];
   cnt_t cke_hi_q[Ranks];
+  cnt_t cke_hi_now[Ranks];
   cnt_t cke_lo_q[Ranks];
+  cnt_t cke_lo_now[Ranks];
   cnt_t ckesr_q[Ranks];
+  cnt_t ckesr_now[Ranks];
   cnt_t mod_q[Ranks];
+  cnt_t mod_now[Ranks];
   cnt_t mrd_q[Ranks];
+  cnt_t mrd_now[Ranks];
   cnt_t zqcs_q[Ranks];
+  cnt_t zqcs_now[Ranks];
   long_t rfc_q[Ranks];
+  long_t rfc_now[Ranks];
   long_t xs_q[Ranks];
+  long_t xs_now[Ranks];
   long_t xsdll_q[Ranks];
+  long_t xsdll_now[Ranks];
   power_e power_q[Ranks];
+  power_e power_now[Ranks];
 
   // Own history of each hard requestor
   cnt_t own_rrd_s_q[Requestors];
+  cnt_t own_rrd_s_now[Requestors];
   cnt_t own_rrd_l_q[Requestors];
+  cnt_t own_rrd_l_now[Requestors];
   bg_t own_act_bg_q[Requestors];
+  bg_t own_act_bg_now[Requestors];
   cnt_t own_rd_same_q[Requestors];
+  cnt_t own_rd_same_now[Requestors];
   cnt_t own_rd_other_q[Requestors];
+  cnt_t own_rd_other_now[Requestors];
   cnt_t own_wr_q[Requestors];
+  cnt_t own_wr_now[Requestors];
   bg_t own_cas_bg_q[Requestors];
+  bg_t own_cas_bg_now[Requestors];
 
   // Data bus. The other-rank limits double as the tRTR point that L2
   // compares against. They clamp at zero, so follow_q marks that the point
@@ -294,6 +334,50 @@ module vd_timing
     return (value > phase_num_t'(NumPhases)) ? value - phase_num_t'(NumPhases) : '0;
   endfunction
 
+  // Decisions of the previous cycle. The counters take them one cycle late
+  // and the values below apply them on the read side, so the arbiter's late
+  // decision only reaches these few registers.
+  typedef struct packed {
+    logic   valid;
+    cmd_e   cmd;
+    phase_t phase;
+    rank_t  rank;
+    bg_t    bg;
+    ba_t    ba;
+    src_e   src;
+    logic [PoolIdxWidth-1:0] id;
+  } decision_t;
+
+  decision_t cas_dec_q, pa_dec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_dec_q <= '0;
+      pa_dec_q  <= '0;
+    end else begin
+      cas_dec_q <= '{
+          valid: cas_issue_i.valid,
+          cmd: cas_issue_i.cmd,
+          phase: cas_issue_i.phase,
+          rank: cas_issue_i.rank,
+          bg: cas_issue_i.bg,
+          ba: cas_issue_i.ba,
+          src: cas_issue_i.src,
+          id: cas_issue_i.id
+      };
+      pa_dec_q <= '{
+          valid: pa_issue_i.valid,
+          cmd: pa_issue_i.cmd,
+          phase: pa_issue_i.phase,
+          rank: pa_issue_i.rank,
+          bg: pa_issue_i.bg,
+          ba: pa_issue_i.ba,
+          src: pa_issue_i.src,
+          id: pa_issue_i.id
+      };
+    end
+  end
+
   // Issue decode
   logic cas_hit, cas_rd, cas_wr, cas_own;
   logic pa_hit, pa_own, act, pre, prea;
@@ -302,24 +386,174 @@ module vd_timing
   bank_t cas_bank, pa_bank;
   phase_t cas_phase, pa_phase;
 
-  assign cas_hit   = cas_issue_i.valid;
-  assign cas_rd    = cas_hit && (cas_issue_i.cmd == CmdRd);
-  assign cas_wr    = cas_hit && (cas_issue_i.cmd == CmdWr);
-  assign cas_rank  = rank_idx_t'(cas_issue_i.rank);
-  assign cas_bank  = {cas_issue_i.bg, cas_issue_i.ba};
-  assign cas_req   = req_idx_t'(cas_issue_i.id);
-  assign cas_own   = cas_hit && (cas_issue_i.src == SrcHard);
-  assign cas_phase = cas_issue_i.phase;
+  assign cas_hit   = cas_dec_q.valid;
+  assign cas_rd    = cas_hit && (cas_dec_q.cmd == CmdRd);
+  assign cas_wr    = cas_hit && (cas_dec_q.cmd == CmdWr);
+  assign cas_rank  = rank_idx_t'(cas_dec_q.rank);
+  assign cas_bank  = {cas_dec_q.bg, cas_dec_q.ba};
+  assign cas_req   = req_idx_t'(cas_dec_q.id);
+  assign cas_own   = cas_hit && (cas_dec_q.src == SrcHard);
+  assign cas_phase = cas_dec_q.phase;
 
-  assign pa_hit    = pa_issue_i.valid;
-  assign pa_rank   = rank_idx_t'(pa_issue_i.rank);
-  assign pa_bank   = {pa_issue_i.bg, pa_issue_i.ba};
-  assign pa_req    = req_idx_t'(pa_issue_i.id);
-  assign pa_own    = pa_hit && (pa_issue_i.src == SrcHard);
-  assign pa_phase  = pa_issue_i.phase;
-  assign act       = pa_hit && (pa_issue_i.cmd == CmdAct);
-  assign pre       = pa_hit && (pa_issue_i.cmd == CmdPre);
-  assign prea      = pa_hit && (pa_issue_i.cmd == CmdPrea);
+  assign pa_hit    = pa_dec_q.valid;
+  assign pa_rank   = rank_idx_t'(pa_dec_q.rank);
+  assign pa_bank   = {pa_dec_q.bg, pa_dec_q.ba};
+  assign pa_req    = req_idx_t'(pa_dec_q.id);
+  assign pa_own    = pa_hit && (pa_dec_q.src == SrcHard);
+  assign pa_phase  = pa_dec_q.phase;
+  assign act       = pa_hit && (pa_dec_q.cmd == CmdAct);
+  assign pre       = pa_hit && (pa_dec_q.cmd == CmdPre);
+  assign prea      = pa_hit && (pa_dec_q.cmd == CmdPrea);
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      logic cas_here, pa_here;
+      logic rd_here, wr_here, act_here, pre_any;
+      open_now[r]  = open_q[r];
+      power_now[r] = power_q[r];
+      cas_here = cas_hit && (cas_rank == rank_idx_t'(r));
+      pa_here  = pa_hit && (pa_rank == rank_idx_t'(r));
+      rd_here  = cas_here && cas_rd;
+      wr_here  = cas_here && cas_wr;
+      act_here = pa_here && act;
+      pre_any  = pa_here && (pre || prea);
+
+      // Banks
+      for (int b = 0; b < NumBanks; b++) begin
+        logic act_bank, pre_bank, rd_bank, wr_bank;
+        act_bank = act_here && (pa_bank == bank_t'(b));
+        pre_bank = pa_here && ((pre && (pa_bank == bank_t'(b))) || prea);
+        rd_bank  = rd_here && (cas_bank == bank_t'(b));
+        wr_bank  = wr_here && (cas_bank == bank_t'(b));
+
+        rc_now[r][b]  = act_bank ? load(limit_q.rc, pa_phase) : count(rc_q[r][b]);
+        rp_now[r][b]  = pre_bank ? load(limit_q.rp, pa_phase) : count(rp_q[r][b]);
+        rtp_now[r][b] = rd_bank ? load(limit_q.rtp, cas_phase) : count(rtp_q[r][b]);
+        wr_now[r][b]  = wr_bank ? load(limit_q.wr_pre, cas_phase) : count(wr_q[r][b]);
+        if (act_bank) open_now[r][b] = 1'b1;
+        else if (pre_bank) open_now[r][b] = 1'b0;
+      end
+
+      // Bank groups
+      for (int g = 0; g < NumBankGroups; g++) begin
+        logic act_group, rd_group, wr_group;
+        act_group = act_here && (pa_dec_q.bg == bg_t'(g));
+        rd_group  = rd_here && (cas_dec_q.bg == bg_t'(g));
+        wr_group  = wr_here && (cas_dec_q.bg == bg_t'(g));
+
+        rrd_l_now[r][g]   = act_group ? load(limit_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
+        rd_rd_l_now[r][g] = rd_group ? load(limit_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
+        rd_wr_l_now[r][g] = rd_group ? load(limit_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
+        wr_rd_l_now[r][g] = wr_group ? load(limit_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
+        wr_wr_l_now[r][g] = wr_group ? load(limit_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
+      end
+
+      // Activates
+      rrd_s_now[r]  = act_here ? load(limit_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
+      faw_now[r][0] = act_here ? load(limit_q.faw, pa_phase) : count(faw_q[r][0]);
+      for (int k = 1; k < 4; k++) begin
+        faw_now[r][k] = act_here ? count(faw_q[r][k-1]) : count(faw_q[r][k]);
+      end
+      ras_any_now[r] = act_here ? load(limit_q.ras, pa_phase) : count(ras_any_q[r]);
+
+      // Column commands
+      rd_rd_s_now[r] = rd_here ? load(limit_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
+      rd_wr_s_now[r] = rd_here ? load(limit_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
+      wr_rd_s_now[r] = wr_here ? load(limit_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
+      wr_wr_s_now[r] = wr_here ? load(limit_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
+      rtp_any_now[r] = rd_here ? load(limit_q.rtp, cas_phase) : count(rtp_any_q[r]);
+      wr_any_now[r] = wr_here ? load(limit_q.wr_pre, cas_phase) : count(wr_any_q[r]);
+      rdpden_now[r] = rd_here ? load(limit_q.rdpden, cas_phase) : count(rdpden_q[r]);
+      wrpden_now[r] = wr_here ? load(limit_q.wrpden, cas_phase) : count(wrpden_q[r]);
+
+      // Precharge, refresh, power and mode registers
+      rp_any_now[r] = pre_any ? load(limit_q.rp, pa_phase) : count(rp_any_q[r]);
+      rfc_now[r] = (pa_here && (pa_dec_q.cmd inside {CmdRef, CmdSre})) ? load_long(
+          limit_q.rfc, pa_phase
+      ) : count_long(
+          rfc_q[r]
+      );
+      xp_now[r] = (pa_here && (pa_dec_q.cmd == CmdPdx)) ? load(
+          limit_q.xp, pa_phase
+      ) : count(
+          xp_q[r]
+      );
+      cke_hi_now[r] = (pa_here && (pa_dec_q.cmd == CmdPdx)) ? load(
+          limit_q.cke, pa_phase
+      ) : count(
+          cke_hi_q[r]
+      );
+      cke_lo_now[r] = (pa_here && (pa_dec_q.cmd == CmdPde)) ? load(
+          limit_q.cke, pa_phase
+      ) : count(
+          cke_lo_q[r]
+      );
+      ckesr_now[r] = (pa_here && (pa_dec_q.cmd == CmdSre)) ? load(
+          limit_q.ckesr, pa_phase
+      ) : count(
+          ckesr_q[r]
+      );
+      xs_now[r] = (pa_here && (pa_dec_q.cmd == CmdSrx)) ? load_long(
+          limit_q.xs, pa_phase
+      ) : count_long(
+          xs_q[r]
+      );
+      xsdll_now[r] = (pa_here && (pa_dec_q.cmd == CmdSrx)) ? load_long(
+          limit_q.xsdll, pa_phase
+      ) : count_long(
+          xsdll_q[r]
+      );
+      mod_now[r] = (pa_here && (pa_dec_q.cmd == CmdMrs)) ? load(
+          limit_q.mod, pa_phase
+      ) : count(
+          mod_q[r]
+      );
+      mrd_now[r] = (pa_here && (pa_dec_q.cmd == CmdMrs)) ? load(
+          limit_q.mrd, pa_phase
+      ) : count(
+          mrd_q[r]
+      );
+      zqcs_now[r] = (pa_here && (pa_dec_q.cmd inside {CmdZqcs, CmdZqcl})) ? load(
+          limit_q.zqcs, pa_phase
+      ) : count(
+          zqcs_q[r]
+      );
+
+      // CKE state
+      if (pa_here) begin
+        unique case (pa_dec_q.cmd)
+          CmdPde:         power_now[r] = PowerDown;
+          CmdSre:         power_now[r] = PowerSelf;
+          CmdPdx, CmdSrx: power_now[r] = PowerUp;
+          default:        ;
+        endcase
+      end
+    end
+
+    // Requestors
+    for (int p = 0; p < Requestors; p++) begin
+      own_act_bg_now[p] = own_act_bg_q[p];
+      own_cas_bg_now[p] = own_cas_bg_q[p];
+      if (pa_own && act && (pa_req == req_idx_t'(p))) begin
+        own_rrd_s_now[p]  = load(limit_q.rrd_s, pa_phase);
+        own_rrd_l_now[p]  = load(limit_q.rrd_l, pa_phase);
+        own_act_bg_now[p] = pa_dec_q.bg;
+      end else begin
+        own_rrd_s_now[p] = count(own_rrd_s_q[p]);
+        own_rrd_l_now[p] = count(own_rrd_l_q[p]);
+      end
+      if (cas_own && (cas_req == req_idx_t'(p))) begin
+        own_rd_same_now[p]  = load(cas_wr ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
+        own_rd_other_now[p] = load(cas_wr ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
+        own_wr_now[p]       = load(cas_wr ? limit_q.own_wr_wr : limit_q.own_rd_wr, cas_phase);
+        own_cas_bg_now[p]   = cas_dec_q.bg;
+      end else begin
+        own_rd_same_now[p]  = count(own_rd_same_q[p]);
+        own_rd_other_now[p] = count(own_rd_other_q[p]);
+        own_wr_now[p]       = count(own_wr_q[p]);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -376,160 +610,57 @@ module vd_timing
       follow_q    <= '0;
       last_rank_q <= '0;
     end else begin
-      for (int r = 0; r < Ranks; r++) begin
-        logic cas_here, pa_here;
-        logic rd_here, wr_here, act_here, pre_any;
-        cas_here = cas_hit && (cas_rank == rank_idx_t'(r));
-        pa_here  = pa_hit && (pa_rank == rank_idx_t'(r));
-        rd_here  = cas_here && cas_rd;
-        wr_here  = cas_here && cas_wr;
-        act_here = pa_here && act;
-        pre_any  = pa_here && (pre || prea);
-
-        // Banks
-        for (int b = 0; b < NumBanks; b++) begin
-          logic act_bank, pre_bank, rd_bank, wr_bank;
-          act_bank = act_here && (pa_bank == bank_t'(b));
-          pre_bank = pa_here && ((pre && (pa_bank == bank_t'(b))) || prea);
-          rd_bank  = rd_here && (cas_bank == bank_t'(b));
-          wr_bank  = wr_here && (cas_bank == bank_t'(b));
-
-          rc_q[r][b]  <= act_bank ? load(limit_q.rc, pa_phase) : count(rc_q[r][b]);
-          rp_q[r][b]  <= pre_bank ? load(limit_q.rp, pa_phase) : count(rp_q[r][b]);
-          rtp_q[r][b] <= rd_bank ? load(limit_q.rtp, cas_phase) : count(rtp_q[r][b]);
-          wr_q[r][b]  <= wr_bank ? load(limit_q.wr_pre, cas_phase) : count(wr_q[r][b]);
-          if (act_bank) open_q[r][b] <= 1'b1;
-          else if (pre_bank) open_q[r][b] <= 1'b0;
-        end
-
-        // Bank groups
-        for (int g = 0; g < NumBankGroups; g++) begin
-          logic act_group, rd_group, wr_group;
-          act_group = act_here && (pa_issue_i.bg == bg_t'(g));
-          rd_group  = rd_here && (cas_issue_i.bg == bg_t'(g));
-          wr_group  = wr_here && (cas_issue_i.bg == bg_t'(g));
-
-          rrd_l_q[r][g]   <= act_group ? load(limit_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
-          rd_rd_l_q[r][g] <= rd_group ? load(limit_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
-          rd_wr_l_q[r][g] <= rd_group ? load(limit_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
-          wr_rd_l_q[r][g] <= wr_group ? load(limit_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
-          wr_wr_l_q[r][g] <= wr_group ? load(limit_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
-        end
-
-        // Activates
-        rrd_s_q[r]  <= act_here ? load(limit_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
-        faw_q[r][0] <= act_here ? load(limit_q.faw, pa_phase) : count(faw_q[r][0]);
-        for (int k = 1; k < 4; k++) begin
-          faw_q[r][k] <= act_here ? count(faw_q[r][k-1]) : count(faw_q[r][k]);
-        end
-        ras_any_q[r] <= act_here ? load(limit_q.ras, pa_phase) : count(ras_any_q[r]);
-
-        // Column commands
-        rd_rd_s_q[r] <= rd_here ? load(limit_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
-        rd_wr_s_q[r] <= rd_here ? load(limit_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
-        wr_rd_s_q[r] <= wr_here ? load(limit_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
-        wr_wr_s_q[r] <= wr_here ? load(limit_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
-        rtp_any_q[r] <= rd_here ? load(limit_q.rtp, cas_phase) : count(rtp_any_q[r]);
-        wr_any_q[r] <= wr_here ? load(limit_q.wr_pre, cas_phase) : count(wr_any_q[r]);
-        rdpden_q[r] <= rd_here ? load(limit_q.rdpden, cas_phase) : count(rdpden_q[r]);
-        wrpden_q[r] <= wr_here ? load(limit_q.wrpden, cas_phase) : count(wrpden_q[r]);
-
-        // Precharge, refresh, power and mode registers
-        rp_any_q[r] <= pre_any ? load(limit_q.rp, pa_phase) : count(rp_any_q[r]);
-        rfc_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdRef, CmdSre})) ? load_long(
-            limit_q.rfc, pa_phase
-        ) : count_long(
-            rfc_q[r]
-        );
-        xp_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
-            limit_q.xp, pa_phase
-        ) : count(
-            xp_q[r]
-        );
-        cke_hi_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPdx)) ? load(
-            limit_q.cke, pa_phase
-        ) : count(
-            cke_hi_q[r]
-        );
-        cke_lo_q[r] <= (pa_here && (pa_issue_i.cmd == CmdPde)) ? load(
-            limit_q.cke, pa_phase
-        ) : count(
-            cke_lo_q[r]
-        );
-        ckesr_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSre)) ? load(
-            limit_q.ckesr, pa_phase
-        ) : count(
-            ckesr_q[r]
-        );
-        xs_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
-            limit_q.xs, pa_phase
-        ) : count_long(
-            xs_q[r]
-        );
-        xsdll_q[r] <= (pa_here && (pa_issue_i.cmd == CmdSrx)) ? load_long(
-            limit_q.xsdll, pa_phase
-        ) : count_long(
-            xsdll_q[r]
-        );
-        mod_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
-            limit_q.mod, pa_phase
-        ) : count(
-            mod_q[r]
-        );
-        mrd_q[r] <= (pa_here && (pa_issue_i.cmd == CmdMrs)) ? load(
-            limit_q.mrd, pa_phase
-        ) : count(
-            mrd_q[r]
-        );
-        zqcs_q[r] <= (pa_here && (pa_issue_i.cmd inside {CmdZqcs, CmdZqcl})) ? load(
-            limit_q.zqcs, pa_phase
-        ) : count(
-            zqcs_q[r]
-        );
-
-        // CKE state
-        if (pa_here) begin
-          unique case (pa_issue_i.cmd)
-            CmdPde:         power_q[r] <= PowerDown;
-            CmdSre:         power_q[r] <= PowerSelf;
-            CmdPdx, CmdSrx: power_q[r] <= PowerUp;
-            default:        ;
-          endcase
-        end
-      end
-
-      // Requestors
-      for (int p = 0; p < Requestors; p++) begin
-        if (pa_own && act && (pa_req == req_idx_t'(p))) begin
-          own_rrd_s_q[p]  <= load(limit_q.rrd_s, pa_phase);
-          own_rrd_l_q[p]  <= load(limit_q.rrd_l, pa_phase);
-          own_act_bg_q[p] <= pa_issue_i.bg;
-        end else begin
-          own_rrd_s_q[p] <= count(own_rrd_s_q[p]);
-          own_rrd_l_q[p] <= count(own_rrd_l_q[p]);
-        end
-        if (cas_own && (cas_req == req_idx_t'(p))) begin
-          own_rd_same_q[p]  <= load(cas_wr ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
-          own_rd_other_q[p] <= load(cas_wr ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
-          own_wr_q[p]       <= load(cas_wr ? limit_q.own_wr_wr : limit_q.own_rd_wr, cas_phase);
-          own_cas_bg_q[p]   <= cas_issue_i.bg;
-        end else begin
-          own_rd_same_q[p]  <= count(own_rd_same_q[p]);
-          own_rd_other_q[p] <= count(own_rd_other_q[p]);
-          own_wr_q[p]       <= count(own_wr_q[p]);
-        end
-      end
+      cke_hi_q       <= cke_hi_now;
+      cke_lo_q       <= cke_lo_now;
+      ckesr_q        <= ckesr_now;
+      faw_q          <= faw_now;
+      mod_q          <= mod_now;
+      mrd_q          <= mrd_now;
+      open_q         <= open_now;
+      own_act_bg_q   <= own_act_bg_now;
+      own_cas_bg_q   <= own_cas_bg_now;
+      own_rd_other_q <= own_rd_other_now;
+      own_rd_same_q  <= own_rd_same_now;
+      own_rrd_l_q    <= own_rrd_l_now;
+      own_rrd_s_q    <= own_rrd_s_now;
+      own_wr_q       <= own_wr_now;
+      power_q        <= power_now;
+      ras_any_q      <= ras_any_now;
+      rc_q           <= rc_now;
+      rd_rd_l_q      <= rd_rd_l_now;
+      rd_rd_s_q      <= rd_rd_s_now;
+      rd_wr_l_q      <= rd_wr_l_now;
+      rd_wr_s_q      <= rd_wr_s_now;
+      rdpden_q       <= rdpden_now;
+      rfc_q          <= rfc_now;
+      rp_q           <= rp_now;
+      rp_any_q       <= rp_any_now;
+      rrd_l_q        <= rrd_l_now;
+      rrd_s_q        <= rrd_s_now;
+      rtp_q          <= rtp_now;
+      rtp_any_q      <= rtp_any_now;
+      wr_q           <= wr_now;
+      wr_any_q       <= wr_any_now;
+      wr_rd_l_q      <= wr_rd_l_now;
+      wr_rd_s_q      <= wr_rd_s_now;
+      wr_wr_l_q      <= wr_wr_l_now;
+      wr_wr_s_q      <= wr_wr_s_now;
+      wrpden_q       <= wrpden_now;
+      xp_q           <= xp_now;
+      xs_q           <= xs_now;
+      xsdll_q        <= xsdll_now;
+      zqcs_q         <= zqcs_now;
 
       // Data bus
       for (int o = 0; o < 2; o++) begin
         for (int c = 0; c < 2; c++) begin
-          bus_q[o][c] <= cas_hit ? bus_tab_q[cas_wr][cas_phase][o][c] : bus_count(bus_q[o][c]);
+          bus_q[o][c] <= cas_issue_i.valid ? bus_tab_q[cas_issue_i.cmd == CmdWr][cas_issue_i.phase][o][c] : bus_count(bus_q[o][c]);
         end
       end
       for (int c = 0; c < 2; c++) begin
-        follow_q[c] <= cas_hit || (follow_q[c] && (bus_q[1][c] >= phase_num_t'(NumPhases)));
+        follow_q[c] <= cas_issue_i.valid || (follow_q[c] && (bus_q[1][c] >= phase_num_t'(NumPhases)));
       end
-      if (cas_hit) last_rank_q <= cas_rank;
+      if (cas_issue_i.valid) last_rank_q <= rank_idx_t'(cas_issue_i.rank);
     end
   end
 
@@ -554,94 +685,149 @@ module vd_timing
     return phase_sat((left > offset) ? left - offset : '0);
   endfunction
 
-  phase_num_t bank_cas    [Ranks]                     [     NumBanks];
-  phase_num_t bank_pre    [Ranks]                     [     NumBanks];
-  phase_num_t bank_act    [Ranks]                     [     NumBanks];
-  phase_num_t group_act   [Ranks]                     [NumBankGroups];
-  phase_num_t group_rd    [Ranks]                     [NumBankGroups];
-  phase_num_t group_wr    [Ranks]                     [NumBankGroups];
-  phase_num_t rank_rd     [Ranks];
-  phase_num_t rank_wr     [Ranks];
-  phase_num_t rank_act    [Ranks];
-  phase_num_t rank_pre    [Ranks];
-  phase_num_t rank_faw    [Ranks];
-  phase_num_t rank_faw_alt[Ranks];
-  phase_num_t rank_prea   [Ranks];
-  phase_num_t rank_idle   [Ranks];  // REF, ZQ and SRE
-  phase_num_t rank_mrs    [Ranks];
-  phase_num_t rank_pde    [Ranks];
-  phase_num_t rank_pdx    [Ranks];
-  phase_num_t rank_srx    [Ranks];
-  logic       rank_up     [Ranks];
-  logic       rank_closed [Ranks];
+  // Legal phases of the next cycle compare each counter with a constant
+  // instead of taking the latest of the waits, which keeps the chain of
+  // comparators off the PRE/ACT path.
+  function automatic phase_mask_t after_of(input cnt_t value);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= cnt_t'(q + NumPhases));
+    return mask;
+  endfunction
+
+  function automatic phase_mask_t after_long(input long_t value);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= long_t'(q + NumPhases));
+    return mask;
+  endfunction
+
+  function automatic phase_mask_t after_less(input cnt_t value, input limit_t [NumPhases-1:0] bound);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (limit_t'(value) <= bound[q]);
+    return mask;
+  endfunction
+
+  // Counter values at which phase q of the next cycle is past tRCD or tRAS.
+  // They follow the limits one more cycle late, which the drained copy of the
+  // set allows as well.
+  limit_t [NumPhases-1:0] rcd_bound_q, ras_bound_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcd_bound_q <= '0;
+      ras_bound_q <= '0;
+    end else begin
+      for (int q = 0; q < NumPhases; q++) begin
+        rcd_bound_q[q] <= limit_q.rc_rcd + limit_t'(q + NumPhases);
+        ras_bound_q[q] <= limit_q.rc_ras + limit_t'(q + NumPhases);
+      end
+    end
+  end
+
+  // Earliest data start of a CAS, for the follow test of level 2
+  phase_num_t  bank_cas   [Ranks][     NumBanks];
+  phase_num_t  group_rd   [Ranks][NumBankGroups];
+  phase_num_t  group_wr   [Ranks][NumBankGroups];
+  phase_num_t  rank_rd    [Ranks];
+  phase_num_t  rank_wr    [Ranks];
+
+  // Legal phases
+  phase_mask_t bank_cas_m [Ranks][     NumBanks];
+  phase_mask_t bank_pre_m [Ranks][     NumBanks];
+  phase_mask_t bank_act_m [Ranks][     NumBanks];
+  phase_mask_t group_act_m[Ranks][NumBankGroups];
+  phase_mask_t group_rd_m [Ranks][NumBankGroups];
+  phase_mask_t group_wr_m [Ranks][NumBankGroups];
+  phase_mask_t rank_rd_m  [Ranks];
+  phase_mask_t rank_wr_m  [Ranks];
+  phase_mask_t rank_act_m [Ranks];
+  phase_mask_t rank_pre_m [Ranks];
+  phase_mask_t rank_faw_m [Ranks];
+  phase_mask_t rank_faw2_m[Ranks];
+  phase_mask_t rank_prea_m[Ranks];
+  phase_mask_t rank_idle_m[Ranks];  // REF, ZQ and SRE
+  phase_mask_t rank_mrs_m [Ranks];
+  phase_mask_t rank_pde_m [Ranks];
+  phase_mask_t rank_pdx_m [Ranks];
+  phase_mask_t rank_srx_m [Ranks];
+  logic        rank_up    [Ranks];
+  logic        rank_closed[Ranks];
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      phase_num_t base, common;
+      phase_num_t  base;
+      phase_mask_t base_m, common_m;
 
       for (int b = 0; b < NumBanks; b++) begin
-        bank_cas[r][b] = wait_less(rc_q[r][b], limit_q.rc_rcd);
-        bank_pre[r][b] = later(wait_less(rc_q[r][b], limit_q.rc_ras),
-                               later(wait_of(rtp_q[r][b]), wait_of(wr_q[r][b])));
-        bank_act[r][b] = later(wait_of(rc_q[r][b]), wait_of(rp_q[r][b]));
+        bank_cas[r][b]   = wait_less(rc_now[r][b], limit_q.rc_rcd);
+        bank_cas_m[r][b] = after_less(rc_now[r][b], rcd_bound_q);
+        bank_pre_m[r][b] = after_less(rc_now[r][b], ras_bound_q) & after_of(rtp_now[r][b]) &
+                           after_of(wr_now[r][b]);
+        bank_act_m[r][b] = after_of(rc_now[r][b]) & after_of(rp_now[r][b]);
       end
 
       for (int g = 0; g < NumBankGroups; g++) begin
-        group_act[r][g] = wait_of(rrd_l_q[r][g]);
-        group_rd[r][g]  = later(wait_of(rd_rd_l_q[r][g]), wait_of(wr_rd_l_q[r][g]));
-        group_wr[r][g]  = later(wait_of(rd_wr_l_q[r][g]), wait_of(wr_wr_l_q[r][g]));
+        group_rd[r][g]    = later(wait_of(rd_rd_l_now[r][g]), wait_of(wr_rd_l_now[r][g]));
+        group_wr[r][g]    = later(wait_of(rd_wr_l_now[r][g]), wait_of(wr_wr_l_now[r][g]));
+        group_act_m[r][g] = after_of(rrd_l_now[r][g]);
+        group_rd_m[r][g]  = after_of(rd_rd_l_now[r][g]) & after_of(wr_rd_l_now[r][g]);
+        group_wr_m[r][g]  = after_of(rd_wr_l_now[r][g]) & after_of(wr_wr_l_now[r][g]);
       end
 
       // Refresh, power-down exit, ZQ and self-refresh exit
-      base = later(later(wait_long(rfc_q[r]), wait_of(xp_q[r])), wait_of(zqcs_q[r]));
-      common = later(later(base, wait_long(xs_q[r])), wait_of(mod_q[r]));
+      base = later(later(wait_long(rfc_now[r]), wait_of(xp_now[r])), wait_of(zqcs_now[r]));
+      rank_rd[r] = later(later(base, wait_long(xsdll_now[r])),
+                         later(wait_of(mod_now[r]),
+                               later(wait_of(rd_rd_s_now[r]), wait_of(wr_rd_s_now[r]))));
+      rank_wr[r] = later(later(later(base, wait_long(xs_now[r])), wait_of(mod_now[r])),
+                         later(wait_of(rd_wr_s_now[r]), wait_of(wr_wr_s_now[r])));
 
-      rank_rd[r] = later(
-        later(
-          base, wait_long(xsdll_q[r])
-        ),
-        later(
-          wait_of(mod_q[r]), later(wait_of(rd_rd_s_q[r]), wait_of(wr_rd_s_q[r])))
-      );
-      rank_wr[r] = later(common, later(wait_of(rd_wr_s_q[r]), wait_of(wr_wr_s_q[r])));
-      rank_act[r] = later(common, wait_of(rrd_s_q[r]));
-      rank_pre[r] = common;
-      rank_faw[r] = wait_of(faw_q[r][3]);
-      rank_faw_alt[r] = wait_of(faw_q[r][2]);
-      rank_prea[r] = later(
-          common, later(wait_of(ras_any_q[r]), later(wait_of(rtp_any_q[r]), wait_of(wr_any_q[r]))));
-      rank_idle[r] = later(common, wait_of(rp_any_q[r]));
-      rank_mrs[r] =
-          later(later(base, wait_long(xs_q[r])), later(wait_of(rp_any_q[r]), wait_of(mrd_q[r])));
-      rank_pde[r] = later(
-          common, later(later(wait_of(rdpden_q[r]), wait_of(wrpden_q[r])), wait_of(cke_hi_q[r])));
-      rank_pdx[r] = wait_of(cke_lo_q[r]);
-      rank_srx[r] = wait_of(ckesr_q[r]);
-      rank_up[r] = (power_q[r] == PowerUp);
-      rank_closed[r] = (open_q[r] == '0);
+      base_m = after_long(rfc_now[r]) & after_of(xp_now[r]) & after_of(zqcs_now[r]);
+      common_m = base_m & after_long(xs_now[r]) & after_of(mod_now[r]);
+
+      rank_rd_m[r] = base_m & after_long(xsdll_now[r]) & after_of(mod_now[r]) &
+                     after_of(rd_rd_s_now[r]) & after_of(wr_rd_s_now[r]);
+      rank_wr_m[r] = common_m & after_of(rd_wr_s_now[r]) & after_of(wr_wr_s_now[r]);
+      rank_act_m[r] = common_m & after_of(rrd_s_now[r]);
+      rank_pre_m[r] = common_m;
+      rank_faw_m[r] = after_of(faw_now[r][3]);
+      rank_faw2_m[r] = after_of(faw_now[r][2]);
+      rank_prea_m[r] = common_m & after_of(ras_any_now[r]) & after_of(rtp_any_now[r]) &
+                       after_of(wr_any_now[r]);
+      rank_idle_m[r] = common_m & after_of(rp_any_now[r]);
+      rank_mrs_m[r] = base_m & after_long(xs_now[r]) & after_of(rp_any_now[r]) &
+                      after_of(mrd_now[r]);
+      rank_pde_m[r] = common_m & after_of(rdpden_now[r]) & after_of(wrpden_now[r]) &
+                      after_of(cke_hi_now[r]);
+      rank_pdx_m[r] = after_of(cke_lo_now[r]);
+      rank_srx_m[r] = after_of(ckesr_now[r]);
+      rank_up[r] = (power_now[r] == PowerUp);
+      rank_closed[r] = (open_now[r] == '0);
     end
   end
 
   // ===========================================================================
   // Candidate evaluation for the next cycle
   // ===========================================================================
+  // A command is active when phase 3 of the next cycle meets its own
+  // constraints, that is when its own wait is below NumPhases.
   typedef struct packed {
-    logic       ok;       // bank and power state allow the command
-    logic       up;       // CKE high, or the command raises it
-    phase_num_t own;      // own constraints
-    phase_num_t all;      // every constraint but the data bus and FAW
-    phase_num_t faw;
-    phase_num_t faw_alt;
+    logic        ok;        // bank and power state allow the command
+    logic        up;        // CKE high, or the command raises it
+    phase_mask_t own;       // own constraints
+    phase_mask_t all;       // every constraint but the data bus and FAW
+    phase_mask_t faw;
+    phase_mask_t faw_alt;
+    phase_num_t  early;     // CAS only: every constraint but the data bus
   } probe_t;
 
   function automatic eval_t finish(input probe_t pr);
     eval_t ev;
     logic  legal;
     legal       = pr.ok && pr.up;
-    ev.active   = pr.ok && (pr.own < phase_num_t'(NumPhases));
-    ev.early    = legal ? pr.all : phase_num_t'(PhaseMax);
-    ev.mask     = legal ? phase_from(later(pr.all, pr.faw)) : '0;
-    ev.mask_act = legal ? phase_from(later(pr.all, pr.faw_alt)) : '0;
+    ev.active   = pr.ok && pr.own[NumPhases-1];
+    ev.early    = legal ? pr.early : phase_num_t'(PhaseMax);
+    ev.mask     = legal ? (pr.all & pr.faw) : '0;
+    ev.mask_act = legal ? (pr.all & pr.faw_alt) : '0;
     return ev;
   endfunction
 
@@ -650,31 +836,37 @@ module vd_timing
                                         input bg_t bg, input ba_t ba);
     probe_t pr;
     bank_t  b;
-    b     = {bg, ba};
-    pr    = '0;
-    pr.up = rank_up[r];
+    b          = {bg, ba};
+    pr         = '0;
+    pr.up      = rank_up[r];
+    pr.own     = '1;
+    pr.all     = '1;
+    pr.faw     = '1;
+    pr.faw_alt = '1;
     unique case (cmd)
       CmdAct: begin
-        pr.ok      = valid && !open_q[r][b];
-        pr.own     = bank_act[r][b];
-        pr.all     = later(bank_act[r][b], later(group_act[r][bg], rank_act[r]));
-        pr.faw     = rank_faw[r];
-        pr.faw_alt = rank_faw_alt[r];
+        pr.ok      = valid && !open_now[r][b];
+        pr.own     = bank_act_m[r][b];
+        pr.all     = bank_act_m[r][b] & group_act_m[r][bg] & rank_act_m[r];
+        pr.faw     = rank_faw_m[r];
+        pr.faw_alt = rank_faw2_m[r];
       end
       CmdPre: begin
         pr.ok  = valid;
-        pr.own = bank_pre[r][b];
-        pr.all = later(bank_pre[r][b], rank_pre[r]);
+        pr.own = bank_pre_m[r][b];
+        pr.all = bank_pre_m[r][b] & rank_pre_m[r];
       end
       CmdRd: begin
-        pr.ok  = valid && open_q[r][b];
-        pr.own = bank_cas[r][b];
-        pr.all = later(bank_cas[r][b], later(group_rd[r][bg], rank_rd[r]));
+        pr.ok    = valid && open_now[r][b];
+        pr.own   = bank_cas_m[r][b];
+        pr.all   = bank_cas_m[r][b] & group_rd_m[r][bg] & rank_rd_m[r];
+        pr.early = later(bank_cas[r][b], later(group_rd[r][bg], rank_rd[r]));
       end
       CmdWr: begin
-        pr.ok  = valid && open_q[r][b];
-        pr.own = bank_cas[r][b];
-        pr.all = later(bank_cas[r][b], later(group_wr[r][bg], rank_wr[r]));
+        pr.ok    = valid && open_now[r][b];
+        pr.own   = bank_cas_m[r][b];
+        pr.all   = bank_cas_m[r][b] & group_wr_m[r][bg] & rank_wr_m[r];
+        pr.early = later(bank_cas[r][b], later(group_wr[r][bg], rank_wr[r]));
       end
       default: pr.ok = 1'b0;
     endcase
@@ -684,25 +876,37 @@ module vd_timing
   // Hard heads: bank, group and rank limits plus the requestor's own history
   always_comb begin
     for (int p = 0; p < Requestors; p++) begin
-      probe_t     pr;
-      phase_num_t own_wait;
-      bg_t        bg;
+      probe_t      pr;
+      phase_num_t  own_wait;
+      phase_mask_t own_mask;
+      bg_t         bg;
 
       bg = hard_i[p].bg;
       pr =
           bank_probe(hard_i[p].cmd, hard_i[p].valid, rank_idx_t'(hard_i[p].rank), bg, hard_i[p].ba);
 
+      own_wait = '0;
       unique case (hard_i[p].cmd)
-        CmdAct:
-        own_wait = (own_act_bg_q[p] == bg) ? wait_of(own_rrd_l_q[p]) : wait_of(own_rrd_s_q[p]);
-        CmdRd:
-        own_wait = (own_cas_bg_q[p] == bg) ? wait_of(own_rd_same_q[p]) : wait_of(own_rd_other_q[p]);
-        CmdWr: own_wait = wait_of(own_wr_q[p]);
-        default: own_wait = '0;
+        CmdAct: begin
+          own_mask = (own_act_bg_now[p] == bg) ? after_of(own_rrd_l_now[p]) :
+                                                 after_of(own_rrd_s_now[p]);
+        end
+        CmdRd: begin
+          own_wait = (own_cas_bg_now[p] == bg) ? wait_of(own_rd_same_now[p]) :
+                                                 wait_of(own_rd_other_now[p]);
+          own_mask = (own_cas_bg_now[p] == bg) ? after_of(own_rd_same_now[p]) :
+                                                 after_of(own_rd_other_now[p]);
+        end
+        CmdWr: begin
+          own_wait = wait_of(own_wr_now[p]);
+          own_mask = after_of(own_wr_now[p]);
+        end
+        default: own_mask = '1;
       endcase
 
-      pr.own = later(pr.own, own_wait);
-      pr.all = later(pr.all, own_wait);
+      pr.own   = pr.own & own_mask;
+      pr.all   = pr.all & own_mask;
+      pr.early = later(pr.early, own_wait);
       hard_eval_o[p] = finish(pr);
     end
   end
@@ -735,34 +939,38 @@ module vd_timing
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       probe_t pr;
-      pr    = '0;
-      pr.up = rank_up[r];
+      pr         = '0;
+      pr.up      = rank_up[r];
+      pr.own     = '1;
+      pr.all     = '1;
+      pr.faw     = '1;
+      pr.faw_alt = '1;
       unique case (maint_i[r].cmd)
         CmdPrea: begin
           pr.ok  = 1'b1;
-          pr.all = rank_prea[r];
+          pr.all = rank_prea_m[r];
         end
         CmdRef, CmdZqcs, CmdZqcl, CmdSre: begin
           pr.ok  = rank_closed[r];
-          pr.all = rank_idle[r];
+          pr.all = rank_idle_m[r];
         end
         CmdMrs: begin
           pr.ok  = rank_closed[r];
-          pr.all = rank_mrs[r];
+          pr.all = rank_mrs_m[r];
         end
         CmdPde: begin
           pr.ok  = 1'b1;
-          pr.all = rank_pde[r];
+          pr.all = rank_pde_m[r];
         end
         CmdPdx: begin
-          pr.ok  = (power_q[r] == PowerDown);
+          pr.ok  = (power_now[r] == PowerDown);
           pr.up  = 1'b1;
-          pr.all = rank_pdx[r];
+          pr.all = rank_pdx_m[r];
         end
         CmdSrx: begin
-          pr.ok  = (power_q[r] == PowerSelf);
+          pr.ok  = (power_now[r] == PowerSelf);
           pr.up  = 1'b1;
-          pr.all = rank_srx[r];
+          pr.all = rank_srx_m[r];
         end
         default: pr.ok = 1'b0;
       endcase
@@ -782,7 +990,15 @@ module vd_timing
 
   // A limit past the counter range would be cut short. A counter loads at
   // most the limit less one, so a limit of CntMax + 1 still fits.
-  logic long_fit, bank_fit, rank_fit, cas_after_rcd, act_after_rp;
+  logic long_fit, bank_fit, rank_fit, cas_after_rcd, act_after_rp, issue_act;
+  rank_idx_t issue_cas_rank, issue_pa_rank;
+  bank_t issue_cas_bank, issue_pa_bank;
+
+  assign issue_act      = pa_issue_i.valid && (pa_issue_i.cmd == CmdAct);
+  assign issue_cas_rank = rank_idx_t'(cas_issue_i.rank);
+  assign issue_pa_rank  = rank_idx_t'(pa_issue_i.rank);
+  assign issue_cas_bank = {cas_issue_i.bg, cas_issue_i.ba};
+  assign issue_pa_bank  = {pa_issue_i.bg, pa_issue_i.ba};
 
   always_comb begin
     long_fit = (limit_q.rfc <= LongFit) && (limit_q.xs <= LongFit) && (limit_q.xsdll <= LongFit);
@@ -794,9 +1010,10 @@ module vd_timing
                     (limit_q.mod <= CntFit) && (limit_q.wrpden <= CntFit) &&
                     (limit_q.rdpden <= CntFit) && (limit_q.xp <= CntFit) &&
                     (limit_q.own_rd_wr <= CntFit);
-    cas_after_rcd = limit_t'(rc_q[cas_rank][cas_bank]) <= limit_t'(cas_phase) + limit_q.rc_rcd;
-    act_after_rp  = (rp_q[pa_rank][pa_bank] <= cnt_t'(pa_phase)) &&
-                    (rc_q[pa_rank][pa_bank] <= cnt_t'(pa_phase));
+    cas_after_rcd = limit_t'(rc_now[issue_cas_rank][issue_cas_bank]) <=
+                    limit_t'(cas_issue_i.phase) + limit_q.rc_rcd;
+    act_after_rp  = (rp_now[issue_pa_rank][issue_pa_bank] <= cnt_t'(pa_issue_i.phase)) &&
+                    (rc_now[issue_pa_rank][issue_pa_bank] <= cnt_t'(pa_issue_i.phase));
   end
 
   `VD_ASSERT(a_long_fit, long_fit, clk_i, rst_ni)
@@ -805,11 +1022,14 @@ module vd_timing
   // tRCD and tRAS are read from the tRC counter
   `VD_ASSERT(a_rc_covers, (timing_i.rc >= timing_i.ras) && (timing_i.ras >= timing_i.rcd), clk_i,
              rst_ni)
-  `VD_ASSERT(a_act_to_closed_bank, !act || !open_q[pa_rank][pa_bank], clk_i, rst_ni)
-  `VD_ASSERT(a_cas_to_open_bank, !cas_hit || open_q[cas_rank][cas_bank], clk_i, rst_ni)
-  `VD_ASSERT(a_cas_cke_high, !cas_hit || (power_q[cas_rank] == PowerUp), clk_i, rst_ni)
-  `VD_ASSERT(a_cas_after_rcd, !cas_hit || cas_after_rcd, clk_i, rst_ni)
-  `VD_ASSERT(a_act_after_rp, !act || act_after_rp, clk_i, rst_ni)
+  `VD_ASSERT(a_act_to_closed_bank, !issue_act || !open_now[issue_pa_rank][issue_pa_bank], clk_i,
+             rst_ni)
+  `VD_ASSERT(a_cas_to_open_bank, !cas_issue_i.valid || open_now[issue_cas_rank][issue_cas_bank],
+             clk_i, rst_ni)
+  `VD_ASSERT(a_cas_cke_high, !cas_issue_i.valid || (power_now[issue_cas_rank] == PowerUp), clk_i,
+             rst_ni)
+  `VD_ASSERT(a_cas_after_rcd, !cas_issue_i.valid || cas_after_rcd, clk_i, rst_ni)
+  `VD_ASSERT(a_act_after_rp, !issue_act || act_after_rp, clk_i, rst_ni)
 `endif
 
 endmodule
