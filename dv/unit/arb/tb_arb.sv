@@ -80,7 +80,7 @@ module tb_arb;
   // Test phases
   // ===========================================================================
   typedef enum int {
-    ReleaseHcmd,    // next request the cycle after the last data beat, as vd_hcmd
+    ReleaseHcmd,    // next head two cycles after the last CAS, as vd_hcmd
     ReleaseAtIssue  // next request right after the CAS, held back by activeness
   } release_e;
 
@@ -510,8 +510,7 @@ module tb_arb;
         req_busy[p]   = 1'b0;
         if (cycle - req_start[p] > max_wait) max_wait = cycle - req_start[p];
         if (ph.release_mode == ReleaseHcmd) begin
-          int lat = (cas_issue.cmd == CmdRd) ? timing.cl : timing.cwl;
-          next_req_at[p] = cycle + CmdDelay + (cas_issue.phase + lat + 3) / 4 + 2;
+          next_req_at[p] = cycle + 2;
         end else begin
           next_req_at[p] = cycle + 1;
         end
@@ -997,7 +996,9 @@ module tb_arb;
           $display("tb_arb: TARGET2 set %s start %s release %s: utilization %0.4f, target %0.4f%s",
                    s ? "random" : "ddr4-3200", start ? "random" : "in-phase",
                    rel ? "hcmd" : "at-issue", util, target, (util >= target) ? "" : "  MISSED");
-          if (!rel && util < target) fail("target 2 missed with an ideal front end");
+          if (util < target) begin
+            fail($sformatf("target 2 missed with the %s front end", rel ? "hard" : "ideal"));
+          end
         end
       end
     end
