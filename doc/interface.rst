@@ -1852,14 +1852,87 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - CKE-low residency of the soft rank at least 85 percent, wide data
        registers loaded in at most 10 percent of idle cycles
      - Soft ports idle 90 percent of the time. Residency is the share of nCK
-       with cke low on the soft rank. A register load counts when a wide
-       data register of a port or of the ECC pipeline takes new data in a
-       cycle without a transfer. The soft traffic needs the soft scheduler
-       (section 16.1).
+       with cke low on the soft rank. Register loads and idle cycles are
+       counted as section 13.1 gives. The soft traffic needs the soft
+       scheduler (section 16.1).
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
        Peak is one line per cycle. Needs the soft scheduler (section 16.1).
+
+13.1 Data register loads
+------------------------
+
+Every wide data register loads only in a cycle in which its input carries
+valid data, and holds its value otherwise. Each has a one-bit load signal,
+high in exactly the cycles in which the register takes new data, which a
+testbench may observe under the hierarchical names below, relative to the
+vd_ddrc instance. Port registers exist once per port p, in
+``g_port[p].u_axi_port``.
+
+.. list-table:: Wide data registers and their load signals
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Register
+     - Load signal
+     - Width in bits
+   * - W skid, two beats
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.skid_load``
+     - 2 x 289
+   * - Write line assembly
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.asm_load``
+     - 512
+   * - Write buffer output
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.fetch_load``
+     - 512 + 64
+   * - Read line held for the R channel
+     - ``g_port[p].u_axi_port.u_rd.held_load``
+     - 512
+   * - R data
+     - ``g_port[p].u_axi_port.u_rd.r_load``
+     - 256
+   * - Encoded write line
+     - ``u_dp.u_wr.line_load``
+     - 576
+   * - Read line and syndromes
+     - ``u_dp.u_rd.s1_load``
+     - 512 + 64
+   * - Corrected read line to the port
+     - ``u_dp.u_rd.fill_load``
+     - 512
+   * - RMW entries, one entry per load
+     - ``u_dp.u_rmw.store_load``
+     - 16 x 512
+   * - RMW line to the merge
+     - ``u_dp.u_rmw.fetch_load``
+     - 512
+   * - Scrub line (full build only)
+     - ``u_dp.g_scrub.u_scrub.line_load``
+     - 512
+   * - DFI write line queue, one entry per load
+     - ``u_dfi.u_wr.line_load``
+     - 8 x 576
+   * - DFI write data
+     - ``u_dfi.u_wr.data_load``
+     - 4 x 144
+   * - DFI read data input
+     - ``u_dfi.u_rd.in_load``
+     - 4 x 144
+   * - DFI read line assembly
+     - ``u_dfi.u_rd.asm_load``
+     - 4 x 144
+   * - DFI read line
+     - ``u_dfi.u_rd.line_load``
+     - 576
+
+The port write and read buffers are RAMs and are not counted. A cycle c is
+idle when no AXI handshake (AW, W, B, AR or R) completes on any port in
+cycles c - 4 to c, and no CAS, normal or scrub, is decided in cycles
+c - D_idle to c, with D_idle = D_upd + 8 and D_upd of section 14.3
+(22 cycles at DDR4-3200). A load on an idle cycle is a cycle in which it is
+idle and at least one load signal of the table is high. Target 3 counts
+these cycles against the idle cycles.
 
 14 Refresh, power and initialisation
 ====================================

@@ -471,6 +471,7 @@ module vd_axi_port_rd
   logic                     beat_last;
   logic                     seg_end;
   logic                     r_load;
+  logic                     held_load;
   logic     [HalfWidth-1:0] beat_data;
 
   // The line just read is the source only while the line register is empty
@@ -560,8 +561,10 @@ module vd_axi_port_rd
 
   // Data, loaded only when a line or beat moves. Error beats carry zero data
   // so a refused line never shows stale buffer contents.
+  assign held_load = pend_valid_q && held_valid_d;
+
   always_ff @(posedge clk_i) begin
-    if (pend_valid_q && held_valid_d) begin
+    if (held_load) begin
       held_data_q <= ram_rdata;
     end
     if (r_load) begin

@@ -57,6 +57,7 @@ module vd_axi_port_wdata
   logic                                w_head_valid;
   logic                                w_push_ready;
   logic                                beat_take;
+  logic                                skid_load;
   burst_t                              burst_head;
   logic                                burst_head_valid;
   logic                                burst_take;
@@ -73,7 +74,7 @@ module vd_axi_port_wdata
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .flush_i     (1'b0),
-      .push_valid_i(w_valid_i && open_i),
+      .push_valid_i(skid_load),
       .push_ready_o(w_push_ready),
       .push_data_i (w_i),
       .pop_valid_o (w_head_valid),
@@ -83,6 +84,7 @@ module vd_axi_port_wdata
   );
 
   assign w_ready_o = w_push_ready && open_i;
+  assign skid_load = w_valid_i && w_ready_o;
 
   vd_fifo #(
       .Depth (NumTrackers),
@@ -156,6 +158,7 @@ module vd_axi_port_wdata
   logic     [LineWidth-1:0] asm_data_q;
   logic     [HalfBytes-1:0] beat_strb;
   logic     [LineBytes-1:0] line_strb;
+  logic                     asm_load;
 
   assign beat_strb = beat_lanes(walk_q) & w_head.strb;
   assign line_strb = walk_q.offset[LineOffset-1] ? {beat_strb, HalfBytes'(0)}
@@ -182,8 +185,10 @@ module vd_axi_port_wdata
     end
   end
 
+  assign asm_load = beat_take;
+
   always_ff @(posedge clk_i) begin
-    if (beat_take) begin
+    if (asm_load) begin
       for (int b = 0; b < LineBytes; b++) begin
         if (line_strb[b]) begin
           asm_data_q[b*8+:8] <= w_head.data[(b%HalfBytes)*8+:8];
@@ -231,6 +236,9 @@ module vd_axi_port_wdata
   // ===========================================================================
   logic       fetch_q;
   wbuf_data_t fetch_data_q;
+  logic       fetch_load;
+
+  assign fetch_load = fetch_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -241,7 +249,7 @@ module vd_axi_port_wdata
   end
 
   always_ff @(posedge clk_i) begin
-    if (fetch_q) begin
+    if (fetch_load) begin
       fetch_data_q <= ram_rdata;
     end
   end

@@ -148,6 +148,14 @@ module vd_dfi_rd
   // ===========================================================================
   logic [NumPhases-1:0]                   in_valid_q;
   logic [NumPhases-1:0][DfiDataWidth-1:0] in_data_q;
+  logic                                   in_load;
+
+  always_comb begin
+    in_load = 1'b0;
+    for (int q = 0; q < NumPhases; q++) begin
+      in_load |= dfi_rd_i[q].rddata_valid;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -161,7 +169,7 @@ module vd_dfi_rd
 
   always_ff @(posedge clk_i) begin
     for (int q = 0; q < NumPhases; q++) begin
-      if (dfi_rd_i[q].rddata_valid) begin
+      if (in_load && dfi_rd_i[q].rddata_valid) begin
         in_data_q[q] <= dfi_rd_i[q].rddata;
       end
     end
@@ -299,10 +307,12 @@ module vd_dfi_rd
   logic                    line_valid_q;
   logic [LineEccWidth-1:0] line_data_q;
   logic                    line_load;
+  logic                    asm_load;
   logic                    line_out;
 
   assign pending_d = pending_q + PendingWidth'(rd_valid_i) - PendingWidth'(|marks.last);
   assign line_load = complete && !loss && (mode_q == RdLocked || mode_q == RdLearnWait);
+  assign asm_load  = (|in_valid_q) && !loss && (mode_q == RdLocked || mode_q == RdLearnWait);
   assign line_out  = !loss && ((complete && mode_q == RdLocked) || mode_q == RdConfirm);
 
   always_comb begin
@@ -371,7 +381,7 @@ module vd_dfi_rd
     if (line_load) begin
       line_data_q <= line_next;
     end
-    if (!loss && (mode_q == RdLocked || mode_q == RdLearnWait)) begin
+    if (asm_load) begin
       asm_q <= asm_next;
     end
   end

@@ -110,6 +110,7 @@ module vd_dfi_wr
   logic [  CountWidth-1:0] count_q;
   logic                    push;
   logic                    pop;
+  logic                    line_load;
 
   assign push     = wr_line_i.valid;
   assign next_ptr = rd_ptr_q + 1'b1;
@@ -130,11 +131,13 @@ module vd_dfi_wr
     end
   end
 
+  assign line_load = push;
+
   always_ff @(posedge clk_i) begin
-    if (push && !wr_ptr_q[0]) begin
+    if (line_load && !wr_ptr_q[0]) begin
       line_even_q[wr_ptr_q[PtrWidth-1:1]] <= wr_line_i.data;
     end
-    if (push && wr_ptr_q[0]) begin
+    if (line_load && wr_ptr_q[0]) begin
       line_odd_q[wr_ptr_q[PtrWidth-1:1]] <= wr_line_i.data;
     end
   end
@@ -146,11 +149,13 @@ module vd_dfi_wr
   // the phases after a burst's last pair read the entry behind the head. A
   // line that arrives in this cycle stands in for an entry not yet written,
   // which lets the write data start one cycle after the line.
-  logic [NumPhases-1:0]    second;
-  logic [LineEccWidth-1:0] head_line;
-  logic [LineEccWidth-1:0] next_line;
-  dfi_wr_t [NumPhases-1:0] wr_d;
-  dfi_wr_t [NumPhases-1:0] wr_q;
+  logic [NumPhases-1:0]                   second;
+  logic [LineEccWidth-1:0]                head_line;
+  logic [LineEccWidth-1:0]                next_line;
+  logic [NumPhases-1:0]                   wr_en_q;
+  logic [NumPhases-1:0][DfiDataWidth-1:0] wr_data_d;
+  logic [NumPhases-1:0][DfiDataWidth-1:0] wr_data_q;
+  logic                                   data_load;
 
   always_comb begin
     head_line = rd_ptr_q[0] ? line_odd_q[rd_ptr_q[PtrWidth-1:1]] :
@@ -177,26 +182,37 @@ module vd_dfi_wr
     pop = seen_last;
   end
 
+  // Data phases hold their last beat pair, so the data register loads only
+  // in cycles that carry write data
   always_comb begin
     for (int q = 0; q < NumPhases; q++) begin
-      wr_d[q].wrdata_en = slot_q[0].en[q];
-      wr_d[q].wrdata    = wr_q[q].wrdata;
+      wr_data_d[q] = wr_data_q[q];
       if (slot_q[0].data[q]) begin
-        wr_d[q].wrdata = second[q] ? next_line[slot_q[0].pair[q]*DfiDataWidth+:DfiDataWidth] :
-                                     head_line[slot_q[0].pair[q]*DfiDataWidth+:DfiDataWidth];
+        wr_data_d[q] = second[q] ? next_line[slot_q[0].pair[q]*DfiDataWidth+:DfiDataWidth] :
+                                   head_line[slot_q[0].pair[q]*DfiDataWidth+:DfiDataWidth];
       end
     end
   end
 
+  assign data_load = |slot_q[0].data;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      wr_q <= '0;
+      wr_en_q   <= '0;
+      wr_data_q <= '0;
     end else begin
-      wr_q <= wr_d;
+      wr_en_q <= slot_q[0].en;
+      if (data_load) begin
+        wr_data_q <= wr_data_d;
+      end
     end
   end
 
-  assign wr_o = wr_q;
+  always_comb begin
+    for (int q = 0; q < NumPhases; q++) begin
+      wr_o[q] = '{wrdata_en: wr_en_q[q], wrdata: wr_data_q[q]};
+    end
+  end
 
   // ===========================================================================
   // Assertions
