@@ -135,6 +135,8 @@ module vd_dp
   // Read path
   // ===========================================================================
   logic                          rd_idle;
+  logic                          rtn_idle;
+  logic                          scrub_idle;
   /* verilator lint_off UNUSEDSIGNAL */
   // Taken by the scrubber only, which BUILD=min leaves out
   scrub_result_t                 scrub_result;
@@ -160,14 +162,12 @@ module vd_dp
       .rmw_wr_en_o   (rmw_wr_en),
       .rmw_wr_idx_o  (rmw_wr_idx),
       .rmw_wr_line_o (rmw_wr_line),
-      .idle_o        (rd_idle)
+      .idle_o        (rtn_idle)
   );
 
   // ===========================================================================
   // Patrol scrubber
   // ===========================================================================
-  logic scrub_idle;
-
   if (ScrubEnable) begin : g_scrub
     vd_dp_scrub u_scrub (
         .clk_i      (clk_i),
@@ -195,7 +195,10 @@ module vd_dp
     assign scrub_idle   = 1'b1;
   end
 
-  assign idle_o = !wr_q && !rd_q && wr_idle && rd_idle && scrub_idle;
+  // A scrub line in progress keeps the read side busy
+  assign rd_idle = rtn_idle && scrub_idle;
+
+  assign idle_o = !wr_q && !rd_q && wr_idle && rd_idle;
 
   // ===========================================================================
   // Assertions
