@@ -1149,6 +1149,70 @@ module tb_dp;
   end
 
   // ===========================================================================
+  // Walk position preset
+  // ===========================================================================
+  // Sets a rank's walk position in the scrubber and in the model, so that the
+  // wrap from the last line of a rank to line 0 can be reached
+  bit    walk_set_req;
+  rank_t walk_set_rank;
+  walk_t walk_set_value;
+
+  if (ScrubEnable) begin : g_walk_set
+    always @(negedge clk) begin
+      if (walk_set_req) begin
+        u_dp.g_scrub.u_scrub.walk_q[walk_set_rank] = walk_set_value;
+        sb_walk[walk_set_rank] = walk_set_value;
+        walk_set_req = 1'b0;
+      end
+    end
+  end
+
+  // ===========================================================================
+  // Data register loads
+  // ===========================================================================
+  // A wide register of the data path loads only with valid input, so none
+  // loads once the CAS decisions, returned lines and lost reads have been
+  // quiet for the depth of the pipeline.
+  localparam int unsigned QuietCycles = WrLineDelay + 4;
+
+  int unsigned quiet_age;
+  int unsigned n_quiet;
+  logic        any_load;
+
+  always_comb begin
+    any_load = u_dp.u_wr.line_load || u_dp.u_rd.s1_load || u_dp.u_rd.fill_load
+               || u_dp.u_rmw.store_load || u_dp.u_rmw.fetch_load;
+  end
+
+  if (ScrubEnable) begin : g_scrub_load
+    always @(posedge clk) begin
+      if (rst_n && quiet_age > QuietCycles + 1 && u_dp.g_scrub.u_scrub.line_load) begin
+        fail("scrub line loaded in a quiet cycle");
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    int unsigned age;
+    if (!rst_n) begin
+      quiet_age <= 0;
+    end else begin
+      age = quiet_age + 1;
+      if ((cas_issue.valid && cas_issue.cmd inside {CmdRd, CmdWr}) || rd_line.valid || rd_sync_loss
+          || lost.size() != 0) begin
+        age = 0;
+      end
+      if (age > QuietCycles) begin
+        n_quiet++;
+        if (any_load) begin
+          fail("wide data register loaded in a quiet cycle");
+        end
+      end
+      quiet_age <= age;
+    end
+  end
+
+  // ===========================================================================
   // Phases
   // ===========================================================================
   task automatic wait_quiet();
@@ -1161,6 +1225,8 @@ module tb_dp;
     if (idle !== 1'b1) begin
       fail("not idle after draining");
     end
+    // Quiet time, in which no wide register may load
+    repeat (40) @(negedge clk);
     // Withdraw the RMW sequences still waiting for their write
     for (int i = 0; i < NumRmw; i++) begin
       if (rmw_state[i] == RmwStored) begin
@@ -1208,6 +1274,9 @@ module tb_dp;
     scrub_stop     = '0;
     sb_state       = SbIdle;
     sb_req         = 1'b0;
+    walk_set_req   = 1'b0;
+    quiet_age      = 0;
+    n_quiet        = 0;
     sb_pa_cycle    = -10;
     sb_cas_cycle   = -10;
     sb_end_cycle   = -10;
@@ -1285,6 +1354,26 @@ module tb_dp;
       end
     end
 
+    // Directed scrub across the end of rank 3, which wraps to line 0
+    if (ScrubEnable) begin
+      walk_t last;
+      last           = walk_t'('1);
+      walk_set_rank  = 3;
+      walk_set_value = walk_t'(WalkWidth'(int'(last) - 1));
+      walk_set_req   = 1'b1;
+      @(posedge clk);
+      @(negedge clk);
+      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
+      sb_plant     = '{PlantNone, PlantCe, PlantNone};
+      sb_req_rank  = 3;
+      sb_req_count = 3;
+      sb_req       = 1'b1;
+      wait_quiet();
+      if (sb_walk[3] != walk_t'(1) || n_scrub_rewrite != 3) begin
+        fail($sformatf("wrap scrub: walk at %h, %0d rewrites", sb_walk[3], n_scrub_rewrite));
+      end
+    end
+
     // Mixed traffic with single and double bit errors
     knobs(70, 50, 20, 20, 6, 4, 30, 0, 0, 0);
     run(3000);
@@ -1328,11 +1417,11 @@ module tb_dp;
     $display(
         "tb_dp: %0d losses during a drain (%0d after a line), %0d with a line in the same cycle",
         n_loss_during_drain, n_loss_over_gap, n_line_at_loss);
-    $display("tb_dp: %0d reads in flight at most", max_in_flight);
+    $display("tb_dp: %0d reads in flight at most, %0d quiet cycles", max_in_flight, n_quiet);
 
     if (errors == 0 && n_merge > 100 && n_rmw_failed > 5 && n_lost_rmw > 5
         && n_line_during_drain > 5 && n_loss_over_gap > 0 && n_line_at_loss > 0
-        && max_in_flight >= 50
+        && max_in_flight >= 50 && n_quiet > 200
         && (!ScrubEnable || (n_scrub_lines > 100 && n_scrub_rewrite > 20 && n_scrub_ue > 5
                              && n_scrub_lost > 0 && n_scrub_stop > 2))
         && ((n_corrected > 100 && n_failed > 20) || !EccEnable)) begin
