@@ -695,6 +695,47 @@ module tb_dfi;
   end
 
   // ===========================================================================
+  // Data register loads
+  // ===========================================================================
+  // Write data leaves the block within WriteQuiet cycles of its line, and read
+  // data is taken within ReadQuiet cycles of its valid phases. Outside these
+  // windows no wide data register may load.
+  localparam int unsigned WriteQuiet = CmdDelay + (37 + 8 + 3) / 4;
+  localparam int unsigned ReadQuiet = 4;
+
+  int unsigned write_age;
+  int unsigned read_age;
+  int unsigned n_quiet;
+
+  always @(posedge clk) begin
+    int unsigned wage;
+    int unsigned rage;
+    logic        load;
+    if (!rst_n) begin
+      write_age <= 0;
+      read_age  <= 0;
+    end else begin
+      wage = wr_line.valid ? 0 : write_age + 1;
+      rage = read_age + 1;
+      for (int q = 0; q < NumPhases; q++) begin
+        if (dfi_in.rd[q].rddata_valid) begin
+          rage = 0;
+        end
+      end
+      load = u_dut.u_wr.line_load || u_dut.u_wr.data_load || u_dut.u_rd.in_load
+             || u_dut.u_rd.asm_load || u_dut.u_rd.line_load;
+      if (wage > WriteQuiet && rage > ReadQuiet) begin
+        n_quiet++;
+        if (load) begin
+          fail("wide data register loaded in a quiet cycle");
+        end
+      end
+      write_age <= wage;
+      read_age  <= rage;
+    end
+  end
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -740,6 +781,7 @@ module tb_dfi;
     inj_next       = InjNone;
     inj_due        = 400;
     traffic        = 1'b1;
+    n_quiet        = 0;
 
     $display(
         "tb_dfi: seed %0d, CL %0d CWL %0d, wrlat %0d wrdata %0d, rddata_en %0d rdlat %0d, PHY delay %0d",
@@ -755,8 +797,8 @@ module tb_dfi;
     repeat (DrainCycles) @(posedge clk);
 
     if (mode != SyncLocked && mode != SyncLearn) fail("read sync did not settle after traffic");
-    if (n_learned == 0 || n_loss < 3 || n_lines < 100)
-      fail("too few learned reads, losses or lines");
+    if (n_learned == 0 || n_loss < 3 || n_lines < 100 || n_quiet < 100)
+      fail("too few learned reads, losses, lines or quiet cycles");
     for (int i = 1; i < InjCount; i++) begin
       if (n_inj[i] == 0) fail($sformatf("fault %s never injected", inj_e'(i)));
     end
@@ -767,8 +809,8 @@ module tb_dfi;
         "tb_dfi: %0d lines, %0d learned, %0d losses; faults delay %0d drop %0d beat %0d stray %0d shift %0d",
         n_lines, n_learned, n_loss, n_inj[InjDelay], n_inj[InjDrop], n_inj[InjDropBeat],
         n_inj[InjStray], n_inj[InjShift]);
-    $display("tb_dfi: learning faults late %0d gap %0d stray %0d", n_inj[InjLearnLate],
-             n_inj[InjLearnGap], n_inj[InjLearnStray]);
+    $display("tb_dfi: learning faults late %0d gap %0d stray %0d, %0d quiet cycles",
+             n_inj[InjLearnLate], n_inj[InjLearnGap], n_inj[InjLearnStray], n_quiet);
     if (errors == 0) begin
       $display("TEST PASSED");
     end else begin
