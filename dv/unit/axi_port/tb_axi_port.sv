@@ -1007,6 +1007,44 @@ module tb_axi_port;
   endtask
 
   // ===========================================================================
+  // Data register loads
+  // ===========================================================================
+  // Every wide register of the port loads within a few cycles of a transfer
+  // on the AXI side or of its own back-end events, and holds still otherwise.
+  // Fills and fetches of other ports are not the port's activity.
+  localparam int unsigned QuietCycles = 8;
+
+  int unsigned activity_age;
+  int unsigned n_quiet;
+
+  always @(posedge clk) begin
+    int unsigned age;
+    logic        active;
+    logic        load;
+    if (!rst_n) begin
+      activity_age <= 0;
+    end else begin
+      active = (axi_req.aw_valid && axi_rsp.aw_ready) || (axi_req.w_valid && axi_rsp.w_ready)
+               || (axi_rsp.b_valid && axi_req.b_ready) || (axi_req.ar_valid && axi_rsp.ar_ready)
+               || (axi_rsp.r_valid && axi_req.r_ready) || (line_valid && line_ready)
+               || (wbuf_rd.valid && wbuf_rd.port == port_t'(PortId))
+               || (rd_fill.valid && rd_fill.port == port_t'(PortId)) || line_rej.valid
+               || (wr_cpl[0].valid && wr_cpl[0].port == port_t'(PortId))
+               || (wr_cpl[1].valid && wr_cpl[1].port == port_t'(PortId));
+      age = active ? 0 : activity_age + 1;
+      load = u_dut.u_wr.u_wdata.skid_load || u_dut.u_wr.u_wdata.asm_load
+             || u_dut.u_wr.u_wdata.fetch_load || u_dut.u_rd.held_load || u_dut.u_rd.r_load;
+      if (age > QuietCycles) begin
+        n_quiet++;
+        if (load) begin
+          fail("wide data register loaded in a quiet cycle");
+        end
+      end
+      activity_age <= age;
+    end
+  end
+
+  // ===========================================================================
   // Main loop
   // ===========================================================================
   always @(posedge clk) begin
@@ -1065,6 +1103,7 @@ module tb_axi_port;
 
     rst_n = 1'b0;
     reset_hold = 4;
+    n_quiet = 0;
     axi_req = '0;
     line_ready = 1'b0;
     line_rej = '0;
@@ -1093,13 +1132,14 @@ module tb_axi_port;
       end
     end
 
-    // Drained: every queue empty and the port idle
-    repeat (4) @(posedge clk);
+    // Drained: every queue empty and the port idle, then quiet
+    repeat (40) @(posedge clk);
     if (errors == 0) begin
       if (exp_read.size() != 0 || exp_write.size() != 0) fail("Expected line requests left over");
       if (read_out.size() != 0 || write_out.size() != 0) fail("Responses left over");
       if (!idle) fail("Port not idle at the end");
       if (line_valid) fail("Line request left at the end");
+      if (n_quiet < 1000) fail("Too few quiet cycles to check register loads");
     end
 
     $display("bursts: %0d reads, %0d writes (INCR %0d, WRAP %0d, FIXED %0d)", done_reads,
@@ -1112,7 +1152,7 @@ module tb_axi_port;
              st_resets);
     $display("order: %0d AR and %0d AW stall cycles at 32, %0d read lines ahead of waiting writes",
              st_tracker_full, st_aw_full, st_read_passed);
-    $display("cycles: %0d", cycle);
+    $display("cycles: %0d, %0d quiet", cycle, n_quiet);
 
     if (errors == 0) begin
       $display("TEST PASSED");
