@@ -2400,7 +2400,9 @@ decided after the slot overwrites the rewritten line like any later write.
 On a hard rank the scrub runs inside the fixed slot, which T_line sizes, so
 it adds nothing to the latency bound beyond the refresh term of section 12.5.
 On a soft rank the slot, and the scrub with it, is postponed while the rank
-is busy (section 14.2), so scrub reads yield to port traffic.
+is busy (section 14.2). Scrub reads of a soft rank therefore wait for port
+traffic, except in a slot that the refresh credit forces, where they hold the
+rank for at most SCRUB_COUNT times T_line.
 
 15.5 Walk order
 ---------------
