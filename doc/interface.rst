@@ -2303,11 +2303,11 @@ the arbiter.
      - Offered
      - Note
    * - ACT
-     - From the second cycle after the slot's PREA is decided, and from the
-       cycle after the previous line's PRE is decided
+     - From the second cycle after the slot's PREA or the previous line's PRE
+       is decided
      - Not offered once the slot's stop point is reached
    * - RD
-     - From cycle t + max(1, floor((p + tRCD) / 4) - 1), with t the decision
+     - From cycle t + max(2, floor((p + tRCD) / 4) - 1), with t the decision
        cycle and p the phase of the ACT
      - Held like any read during read latency learning and recovery
        (section 9.5)
@@ -2316,7 +2316,8 @@ the arbiter.
        and no uncorrectable beat
      - Data is the corrected line with its ECC computed afresh
    * - PRE
-     - After the WR is decided, or once the read's outcome needs no rewrite
+     - From the second cycle after the WR is decided, or once the read's
+       outcome needs no rewrite
      - Closes the bank, so the slot ends with every bank precharged
 
 A slot reads SCRUB_COUNT lines unless it reaches its stop point first, which
@@ -2339,7 +2340,7 @@ a rewrite, which is the longest case, and uses the terms of section 12.3:
 
 ::
 
-   T_line = max(tRP, 12) + max(tRCD, 8) + CL + tWR + 4 T_rmw + 2 W_pa
+   T_line = max(tRP, 12) + max(tRCD, 12) + CL + tWR + 4 T_rmw + 2 W_pa
             + 2 (R - 1) T_turn + Q_rd + Q_wr + 10                      nCK
 
 The ACT and the PRE each wait at most W_pa at level 2. The read's data starts

@@ -42,15 +42,39 @@ module vd_dp_scrub
   // ===========================================================================
   // Own commands
   // ===========================================================================
-  logic act_done;
-  logic pre_done;
-  logic rd_done;
-  logic wr_done;
+  // Decisions arrive late in the cycle, so they are registered before the
+  // sequence acts on them. A candidate is hidden in the cycle after its own
+  // decision, which keeps the arbiter from taking it twice.
+  logic   act_done;
+  logic   pre_done;
+  logic   rd_done;
+  logic   wr_done;
+  logic   act_q;
+  logic   pre_q;
+  logic   rd_q;
+  logic   wr_q;
+  phase_t act_phase_q;
 
   assign act_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdAct;
   assign pre_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdPre;
   assign rd_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdRd;
   assign wr_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdWr;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      act_q       <= 1'b0;
+      pre_q       <= 1'b0;
+      rd_q        <= 1'b0;
+      wr_q        <= 1'b0;
+      act_phase_q <= '0;
+    end else begin
+      act_q       <= act_done;
+      pre_q       <= pre_done;
+      rd_q        <= rd_done;
+      wr_q        <= wr_done;
+      act_phase_q <= pa_issue_i.phase;
+    end
+  end
 
   // ===========================================================================
   // Slot start
@@ -113,11 +137,17 @@ module vd_dp_scrub
   scrub_walk_t                                 walk_d;
   logic         [ WaitWidth-1:0]               rcd_cycles;
   logic                                        stopping;
+  logic                                        stop_q;
+  logic                                        act_shown_q;
+  logic                                        last_pre;
 
   // Whole cycles from the ACT's own phase to tRCD. The read is offered one
   // cycle before that, because the arbiter registers candidates.
-  assign rcd_cycles = WaitWidth'((9'(pa_issue_i.phase) + 9'(cfg_i.timing.rcd)) >> 2);
+  assign rcd_cycles = WaitWidth'((9'(act_phase_q) + 9'(cfg_i.timing.rcd)) >> 2);
   assign stopping   = stop_i[rank_q];
+
+  // The PRE decided in the previous cycle ends the slot's scrub
+  assign last_pre   = (state_q == ScrubPre) && pre_q && (left_q == CountWidth'(1) || stop_q);
 
   always_comb begin
     state_d   = state_q;
@@ -128,17 +158,20 @@ module vd_dp_scrub
 
     unique case (state_q)
       ScrubIdle: begin
-        if (|start_i) begin
+        if (|start_i && cfg_i.refresh.scrub_count != '0) begin
           state_d = ScrubAct;
           rank_d  = start_rank;
           left_d  = cfg_i.refresh.scrub_count;
         end
       end
+
+      // An ACT shown in the previous cycle may have been decided in this one,
+      // so the scrub ends on a stop only once no ACT was shown.
       ScrubAct: begin
-        if (act_done) begin
-          state_d = (rcd_cycles > WaitWidth'(2)) ? ScrubRcd : ScrubRead;
-          wait_d  = rcd_cycles - WaitWidth'(2);
-        end else if (stopping || left_q == '0) begin
+        if (act_q) begin
+          state_d = (rcd_cycles > WaitWidth'(3)) ? ScrubRcd : ScrubRead;
+          wait_d  = rcd_cycles - WaitWidth'(3);
+        end else if (stopping && !act_shown_q) begin
           state_d = ScrubIdle;
         end
       end
@@ -149,7 +182,7 @@ module vd_dp_scrub
         end
       end
       ScrubRead: begin
-        if (rd_done) begin
+        if (rd_q) begin
           state_d = ScrubData;
         end
       end
@@ -159,15 +192,15 @@ module vd_dp_scrub
         end
       end
       ScrubWrite: begin
-        if (wr_done) begin
+        if (wr_q) begin
           state_d = ScrubPre;
         end
       end
       ScrubPre: begin
-        if (pre_done) begin
+        if (pre_q) begin
           walk_step = 1'b1;
           left_d    = left_q - CountWidth'(1);
-          state_d   = (left_q == CountWidth'(1) || stopping) ? ScrubIdle : ScrubAct;
+          state_d   = last_pre ? ScrubIdle : ScrubAct;
         end
       end
       default: begin
@@ -182,16 +215,20 @@ module vd_dp_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state_q <= ScrubIdle;
-      rank_q  <= '0;
-      left_q  <= '0;
-      wait_q  <= '0;
-      walk_q  <= '0;
+      state_q     <= ScrubIdle;
+      rank_q      <= '0;
+      left_q      <= '0;
+      wait_q      <= '0;
+      walk_q      <= '0;
+      stop_q      <= 1'b0;
+      act_shown_q <= 1'b0;
     end else begin
-      state_q <= state_d;
-      rank_q  <= rank_d;
-      left_q  <= left_d;
-      wait_q  <= wait_d;
+      state_q     <= state_d;
+      rank_q      <= rank_d;
+      left_q      <= left_d;
+      wait_q      <= wait_d;
+      stop_q      <= stopping;
+      act_shown_q <= pa_o.valid && pa_o.cmd == CmdAct;
       if (walk_step) begin
         walk_q[rank_q] <= walk_d;
       end
@@ -235,20 +272,22 @@ module vd_dp_scrub
   // An ACT is withdrawn as soon as scrub_stop rises, so the last line can
   // start no later than the first cycle of scrub_stop.
   always_comb begin
-    pa_o = pa_q;
-    if (pa_q.cmd == CmdAct && stop_i[pa_q.rank]) begin
+    pa_o  = pa_q;
+    cas_o = cas_q;
+    if (pre_q || act_q || (pa_q.cmd == CmdAct && stop_i[pa_q.rank])) begin
       pa_o.valid = 1'b0;
     end
+    if (rd_q || wr_q) begin
+      cas_o.valid = 1'b0;
+    end
   end
-
-  assign cas_o = cas_q;
 
   // ===========================================================================
   // Slot outputs
   // ===========================================================================
   always_comb begin
     busy_o = '0;
-    if (state_q != ScrubIdle) begin
+    if (state_q != ScrubIdle && !last_pre) begin
       busy_o[rank_q] = 1'b1;
     end
   end
@@ -272,6 +311,7 @@ module vd_dp_scrub
              rst_ni)
   `VD_ASSERT(a_ends_precharged, state_q != ScrubIdle && state_d == ScrubIdle |->
              state_q == ScrubAct || state_q == ScrubPre, clk_i, rst_ni)
+  `VD_ASSERT(a_no_act_after_stop, act_done |-> !$past(stopping), clk_i, rst_ni)
 
   // While the scrubber works on a rank, the rank's own traffic and its
   // maintenance commands are held, so no port write can fall between a scrub

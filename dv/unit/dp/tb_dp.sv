@@ -582,6 +582,7 @@ module tb_dp;
   int                          sb_lines;
   int                          sb_count;
   int                          sb_stop_at;
+  bit                          sb_stop_on_act;
   int                          sb_due;
   int                          sb_rd_earliest;
   int                          sb_act_nck;
@@ -605,6 +606,7 @@ module tb_dp;
   int unsigned                 n_scrub_ue;
   int unsigned                 n_scrub_lost;
   int unsigned                 n_scrub_stop;
+  int unsigned                 n_scrub_stop_act;
   int unsigned                 n_scrub_slots;
 
   function automatic walk_t walk_at(rank_t rank, int ahead);
@@ -732,7 +734,9 @@ module tb_dp;
         ) < scrub_pct))) begin
       sb_rank    = sb_req ? sb_req_rank : rank_t'(2 + $urandom_range(1));
       sb_count   = sb_req ? sb_req_count : 1 + $urandom_range(14);
-      sb_stop_at = (!sb_req && $urandom_range(99) < 30) ? cycle + 1 + $urandom_range(300) : -1;
+      sb_stop_at = (!sb_req && $urandom_range(99) < 50) ? cycle + 1 + $urandom_range(200) : -1;
+      // Half of the stops rise while an ACT is shown, the tightest case
+      sb_stop_on_act = (sb_stop_at >= 0) && ($urandom_range(1) == 0);
       sb_req     = 1'b0;
       sb_left    = sb_count;
       sb_lines   = 0;
@@ -745,7 +749,14 @@ module tb_dp;
       n_scrub_slots++;
       return;
     end
-    if (sb_state != SbIdle && sb_stop_at >= 0 && cycle >= sb_stop_at) begin
+    if (sb_state != SbIdle && sb_stop_at >= 0 && cycle >= sb_stop_at && sb_stop_on_act
+        && sb_lines > 0 && !(scrub_pa.valid === 1'b1 && scrub_pa.cmd == CmdAct)
+        && !sb_stop_seen.exists(cycle - 1)) begin
+      // Wait for a shown ACT
+    end else if (sb_state != SbIdle && sb_stop_at >= 0 && cycle >= sb_stop_at) begin
+      if (!sb_stop_seen.exists(cycle - 1) && scrub_pa.valid === 1'b1 && scrub_pa.cmd == CmdAct) begin
+        n_scrub_stop_act++;
+      end
       stop[sb_rank]       = 1'b1;
       sb_stop_seen[cycle] = 1'b1;
     end
@@ -791,7 +802,7 @@ module tb_dp;
       if (sb_state == SbAct) begin
         rcd            = (int'(issue.phase) + int'(cfg.timing.rcd)) / 4;
         sb_act_nck     = 4 * cycle + int'(issue.phase);
-        sb_rd_earliest = cycle + ((rcd - 1 > 1) ? rcd - 1 : 1);
+        sb_rd_earliest = cycle + ((rcd - 1 > 2) ? rcd - 1 : 2);
         sb_due         = sb_rd_earliest;
         sb_state       = SbRead;
         sb_lines++;
@@ -804,14 +815,15 @@ module tb_dp;
           scrub_end();
         end else begin
           sb_state = SbAct;
-          sb_due   = cycle + 1;
+          sb_due   = cycle + 2;
         end
       end
       return issue;
     end
 
-    // A stop seen with no line open ends the slot
-    if (sb_state == SbAct && stop) begin
+    // A stop ends the slot when no line is open and no ACT was shown in the
+    // previous cycle
+    if (sb_state == SbAct && stop && !(scrub_pa.valid === 1'b1 && scrub_pa.cmd == CmdAct)) begin
       sb_busy[cycle+1] = 1'b0;
       scrub_end();
     end
@@ -874,7 +886,7 @@ module tb_dp;
       n_write++;
       n_scrub_rewrite++;
       sb_state = SbPre;
-      sb_due   = cycle + 1;
+      sb_due   = cycle + 2;
     end else begin
       int ret;
       ret      = cycle + int'($urandom_range(lat_max, lat_min));
@@ -1274,6 +1286,7 @@ module tb_dp;
     scrub_stop     = '0;
     sb_state       = SbIdle;
     sb_req         = 1'b0;
+    sb_stop_on_act = 1'b0;
     walk_set_req   = 1'b0;
     quiet_age      = 0;
     n_quiet        = 0;
@@ -1407,9 +1420,10 @@ module tb_dp;
     run(1500);
 
     $display("tb_dp: %0d writes (%0d merged), %0d port reads", n_write, n_merge, n_read);
-    $display(
-        "tb_dp: %0d scrub slots (%0d stopped early), %0d lines, %0d CE rewritten, %0d UE, %0d lost",
-        n_scrub_slots, n_scrub_stop, n_scrub_lines, n_scrub_rewrite, n_scrub_ue, n_scrub_lost);
+    $display("tb_dp: %0d scrub slots (%0d stopped early, %0d with an ACT shown), %0d lines",
+             n_scrub_slots, n_scrub_stop, n_scrub_stop_act, n_scrub_lines);
+    $display("tb_dp: scrub %0d CE rewritten, %0d UE, %0d lost", n_scrub_rewrite, n_scrub_ue,
+             n_scrub_lost);
     $display("tb_dp: %0d corrected, %0d uncorrectable (%0d RMW withdrawn)", n_corrected, n_failed,
              n_rmw_failed);
     $display("tb_dp: %0d sync losses, %0d reads lost (%0d RMW), %0d lines during a drain", n_loss,
@@ -1423,7 +1437,7 @@ module tb_dp;
         && n_line_during_drain > 5 && n_loss_over_gap > 0 && n_line_at_loss > 0
         && max_in_flight >= 50 && n_quiet > 200
         && (!ScrubEnable || (n_scrub_lines > 100 && n_scrub_rewrite > 20 && n_scrub_ue > 5
-                             && n_scrub_lost > 0 && n_scrub_stop > 2))
+                             && n_scrub_lost > 0 && n_scrub_stop > 2 && n_scrub_stop_act > 2))
         && ((n_corrected > 100 && n_failed > 20) || !EccEnable)) begin
       $display("TEST PASSED");
       $finish;
