@@ -821,9 +821,10 @@ module tb_dp;
       return issue;
     end
 
-    // A stop ends the slot when no line is open and no ACT was shown in the
-    // previous cycle
-    if (sb_state == SbAct && stop && !(scrub_pa.valid === 1'b1 && scrub_pa.cmd == CmdAct)) begin
+    // A stop ends the slot when no line is open, the previous line's PRE has
+    // been taken in, and no ACT was shown in the previous cycle
+    if (sb_state == SbAct && stop && cycle >= sb_due
+        && !(scrub_pa.valid === 1'b1 && scrub_pa.cmd == CmdAct)) begin
       sb_busy[cycle+1] = 1'b0;
       scrub_end();
     end
