@@ -2351,9 +2351,8 @@ at most CL + 3 + (R - 1) T_turn + Q_wr after that. The PRE becomes legal
 4 + tWR after the rewrite's data starts. For DDR4-3200 with R = 4 and the DFI
 values of section 12.6, T_line is 612 nCK (153 cycles).
 
-A scrub read held by read latency learning can end the slot up to T_learn
-cycles late, which the bound of section 12.4 already counts once. A slot in
-which read synchronisation is lost is not bounded (section 12.2).
+T_line does not cover a scrub read held by read latency learning or by a
+recovery from a loss of read synchronisation (section 9.5).
 
 15.3 Outcomes
 -------------
