@@ -1895,59 +1895,94 @@ the frame. Every slot begins in the cycle after its window begins, lasts at
 most W cycles and ends before the next slot begins. The frame and its slots
 have no port of their own, and sections 14.2 and 14.3 give what is seen of
 them at the DFI. Slot lengths follow the
-active configuration up to three cycles late, so a slot that begins within
-three cycles of a commit may have the length of the old configuration.
+active configuration up to six cycles late, so a slot that begins within
+six cycles of a commit may have the length of the old configuration.
 
 14.2 Refresh slots
 ------------------
 
-With REF_EN set, a refresh slot runs the commands below on its rank, each as
-soon as the timing set allows:
+With REF_EN set, a refresh slot runs the steps below on its rank, each
+command as soon as the timing set allows:
 
 1. PREA, which closes every row of the rank,
-2. REF,
-3. ZQCS, in every ZQ_INTERVAL-th slot of the rank when ZQ_EN is set.
+2. the scrub phase, in the full build when SCRUB_EN is set and SCRUB_COUNT
+   is not zero,
+3. REF,
+4. ZQCS, in every ZQ_INTERVAL-th slot of the rank when ZQ_EN is set.
 
 ZQ_INTERVAL 0 acts as 1. The slots of each rank are counted from reset, or from
 the commit that last set ZQ_EN after it was clear, so with ZQ_INTERVAL 4 the
 fourth, eighth and every later fourth slot of the rank carry a ZQCS. A rank in
-power-down takes a PDX first (section 14.4). For a soft rank in its own
-self-refresh the commands are completed without a command on the DFI (section
-14.5).
+power-down takes a PDX first (section 14.4). A rank whose STATUS.CKE_LOW bit
+is set takes no slot, and its window stays empty.
+
+The scrub phase hands the rank to the patrol scrubber, which reads and
+rewrites up to SCRUB_COUNT lines (section 15.2) while the rank stays held for
+normal traffic. The refresh unit and the scrubber exchange the three signals
+per rank below.
+
+.. list-table:: Scrub phase signals
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Signal
+     - Driver
+     - Behaviour
+   * - scrub_start[r]
+     - refresh unit
+     - One-cycle pulse in the cycle after the slot's PREA is decided
+   * - scrub_busy[r]
+     - scrubber
+     - High from the cycle after scrub_start[r] until the cycle after the
+       scrubber's last command of the slot is decided
+   * - scrub_stop[r]
+     - refresh unit
+     - High in the last S_stop cycles of the slot, during which the
+       scrubber starts no new line
+
+The REF request follows in the cycle after scrub_busy[r] is first seen low
+after the start. A rank in its own self-refresh when its PREA is completed
+has no scrub phase.
 
 The slot of a hard rank r lasts exactly T_slot(r) cycles, whether or not it
-carries a ZQCS. None of the rank's normal commands is decided in these
-cycles, and its maintenance commands are decided in them or not at all. For
-a window that begins in cycle w, the rank therefore has no normal command on
-the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
+carries a ZQCS or scrub lines. None of the rank's normal commands is decided
+in these cycles, and its maintenance commands are decided in them or not at
+all. For a window that begins in cycle w, the rank therefore has no normal
+command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
 
 ::
 
    T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
    N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
-               + ZQ_EN (tZQCS + W_pa)                                nCK
+               + ZQ_EN (tZQCS + W_pa)
+               + SCRUB_EN SCRUB_COUNT T_line                         nCK
    T_wake    = ceil((tCKE + tXP) / 4) + 8
                + LP_EN LP_WAKEUP_CYCLES                              cycles
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
+   S_stop    = ceil((T_line + W_pa + max(tRFC, 8)
+                     + ZQ_EN (tZQCS + W_pa)) / 4) + 4                cycles
 
-with W_pa = 17 nCK, its value for four ranks (section 12.3). T_close covers
-the last command before the slot, and T_wake a rank that must leave
-power-down first. The slot holds no scrub time, because the patrol scrubber
-is not built, and a longer slot is cut to W (section 14.9).
+with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
+time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
+BUILD=min. T_close covers the last command before the slot, and T_wake a rank
+that must leave power-down first. A commit for which ceil(N_slot / 4) +
+PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
+8.4), so the cut to W applies only in the six cycles after a commit.
 
-The slot of a soft rank has the same length, but it holds the rank only from
-its first cycle until its last command is decided. Each soft rank has a refresh
-credit, which is zero while REF_EN is clear or the rank is hard. The credit
-rises by one at the start of the rank's own window (2k for rank k) and falls by
-one with every REF of its refresh slots, including a REF completed in
-self-refresh. A soft rank wants a refresh in a window when its credit, counting
-this window, is at least 8, or when the rank is not busy and the credit is
-above -8. Ranks with a credit of 8 or more go first, and the slot goes to the
-first wanting rank from rank floor(n / 2) upward for window n, wrapping from
-rank 3 to rank 0. A soft rank therefore never has more than eight refreshes
-postponed, and runs up to eight ahead while it is not busy. In this release no
-soft rank is busy, so a soft rank takes every slot offered to it until it is
-eight ahead, and then one slot per frame.
+The slot of a soft rank has the same length and the same scrub phase, but it
+holds the rank only from its first cycle until its last command is decided.
+Each soft rank has a refresh credit, which is zero while REF_EN is clear, the
+rank is hard or its CKE_LOW bit is set. The credit rises by one at the start
+of the rank's own window (2k for rank k) and falls by one with every REF of
+its refresh slots. A soft rank in its own self-refresh refreshes itself, so
+its credit stands still there and it takes no slot. Otherwise a soft rank
+wants a refresh in a window when its credit, counting this window, is at
+least 8, or when the rank is not busy and the credit is above -8. A soft rank
+is busy while the soft scheduler holds a request of it. Ranks with a credit of
+8 or more go first, and the slot goes to the first wanting rank from rank
+floor(n / 2) upward for window n, wrapping from rank 3 to rank 0. A soft rank
+therefore never has more than eight refreshes postponed, and runs up to eight
+ahead while it is not busy, across any number of self-refresh periods.
 
 14.3 Update slot
 ----------------
@@ -1990,6 +2025,9 @@ this slot. After a PHY master every row is closed. The timing rules below hold
 at the DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req
 called grants.
 
+- No grant is high on the DFI earlier than 5 cycles after dfi_lp_ctrl_req
+  falls, or 4 cycles after the last cycle with dfi_lp_ctrl_ack high, so the
+  PHY has left its low-power state first.
 - No grant rises before cycle w + D_upd + 3, so the data of every command
   decided before the slot is off the DFI first, with
   D_upd = CmdDelay + ceil((max(tphy_wrlat + tphy_wrdata,
@@ -2011,21 +2049,23 @@ called grants.
 
 A grant is withdrawn at the end of the slot even if the PHY has not
 finished. The PHY must drop its request within the slot, and UPD_SLOT must
-be set for its longest update or PHY master request. Ranks in power-down
-stay there through a slot without a PHY master request, and an opening slot
-ends the DFI low-power handshake (section 14.6).
+be set for its longest update or PHY master request, plus LP_WAKEUP_CYCLES
+when LP_EN is set. Ranks in power-down stay there through a slot without a
+PHY master request, and an opening slot ends the DFI low-power handshake
+(section 14.6).
 
 14.4 Power-down
 ---------------
 
 With PD_EN[r] set, rank r enters power-down once it has been idle for
 PD_IDLE cycles, and the DRAM takes precharge or active power-down from its
-bank state. The rank is idle while no request of a hard port of the rank
-waits at the port's address map or in the front end, and none of its normal
-commands is decided. A PDE is decided no earlier than PD_IDLE + 4 cycles
-after the last normal command of the rank, and never while a refresh or
-update slot, the init player or a commit holds the rank or has a command for
-it. The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
+bank state. The rank is idle while no line of the rank waits at a port's
+address map, no request of the rank is in the hard front end or the soft
+scheduler, and none of its normal commands is decided. A PDE is decided no
+earlier than PD_IDLE + 4 cycles after the last normal command of the rank,
+and never while a refresh or update slot, the init player or a commit holds
+the rank or has a command for it, the first cycle of such a hold included.
+The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
 tCKE after a PDX.
 
 While cke is low the rank takes no command but the PDX, which comes no
@@ -2049,6 +2089,12 @@ and a rank in power-down leaves it first. The entry runs:
    DDR4 needs one REF between a self-refresh exit and the next entry,
 3. SRE.
 
+While refresh slots run (REF_EN set and W not zero), the REF of step 2 is the
+REF of the rank's next refresh slot, so it never falls within tRFC of another
+rank's REF. The rank does not start the entry until that REF is decided, and
+may take power-down in the meantime. With REF_EN clear the entry issues the
+REF itself.
+
 The rank stays in self-refresh for at least tCKESR and while SR_REQ[r] or
 SR_EN[r] is set. It leaves with SRX when both are clear, when the rank
 becomes hard, or when work or a command other than PREA, REF, ZQCS, SRE or
@@ -2057,6 +2103,12 @@ commands are completed without a command while the rank is in its own
 self-refresh. After an SRX no read of the rank, normal or RMW, is on the DFI
 before tXSDLL, and no other command before tXS. Hard ranks enter
 self-refresh only for a PHY master request (section 14.3).
+
+The CKE-low residency of target 3 (section 13) is meant to be reached with
+the soft rank set to PD_EN = 1 and PD_IDLE = 8, so that CKE is high only
+around the rank's own bursts, and SR_EN = 1 with SR_IDLE = 4096, so that
+self-refresh and its tXSDLL exit are kept for long idle periods. LP_EN does
+not change the residency.
 
 14.6 DFI low power
 ------------------
@@ -2096,8 +2148,10 @@ dfi_init_complete and the PHY training handoff on dfi_phymstr_req and
 dfi_phymstr_ack. The handoff is the only PHY master request served outside
 an update slot. The player holds every rank while it runs and spaces its
 commands by the active timing set, which must be committed first. The table
-must raise cke on every rank with a Cke entry. A rank left with cke low takes
-no refresh, and when it is hard a commit waits for its PREA without end.
+must raise cke on every rank with a Cke entry. A rank that the player leaves
+with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot, the
+PREA step of a commit passes it by, and a commit whose configuration uses it
+is refused with CkeLow (section 8.4), so no request to it is left waiting.
 
 14.8 Values for DDR4-3200
 -------------------------
@@ -2121,6 +2175,12 @@ this section are as follows.
    * - T_wake
      - 13 cycles
      - Refresh slot of a rank with PD_EN set, LP_EN clear
+   * - T_line
+     - 558 nCK
+     - One scrub line, adds 140 cycles per line to T_slot(r)
+   * - S_stop
+     - 324 cycles
+     - Scrub stop with ZQ_EN set (288 with ZQ_EN clear)
    * - D_upd
      - 14 cycles
      - Update slot drain
@@ -2131,22 +2191,16 @@ this section are as follows.
      - 17 cycles
      - DFI low-power entry
 
-Section 12.6 gives T_slot(r) for DDR4-3200.
+Section 12.6 gives T_slot(r) for DDR4-3200 without scrub lines. One scrub
+line makes it 344 cycles with ZQ_EN set and 308 with ZQ_EN clear (PD_EN
+clear), and two lines exceed W, which a commit refuses.
 
 14.9 Limitations
 ----------------
 
 This release has the limitations below.
 
-- The patrol scrubber is not built. SCRUB_EN and SCRUB_COUNT have no effect,
-  the refresh slot holds no scrub time and the commit does not check
-  ScrubFit.
-- A refresh slot longer than W is cut to W without a commit refusal, and its
-  REF or ZQCS may then be lost. Firmware must keep T_slot(r) at most W.
 - UPD_SLOT above W acts as W.
-- The update slot does not wait for the DFI low-power handshake to end.
-  Firmware must keep LP_WAKEUP_CYCLES below D_upd, so that dfi_lp_ctrl_ack
-  is low before a grant rises.
 - The update slot issues no REF of its own between an SRX and the next SRE,
   and relies on the refresh slots for it. REF_EN must be set whenever the PHY
   may ask for self-refresh.

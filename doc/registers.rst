@@ -322,7 +322,8 @@ is then taken before COMMIT.
 8.3.3 STATUS (0x008)
 ~~~~~~~~~~~~~~~~~~~~
 
-STATUS shows the commit and init sequencers.
+STATUS shows the commit and init sequencers and the ranks that init left
+with CKE low.
 
 .. list-table:: STATUS
    :header-rows: 1
@@ -360,7 +361,15 @@ STATUS shows the commit and init sequencers.
      - 0
      - Commit result (table in section 8.4). Reads 7 (busy) while BUSY is
        set, then the result of the commit that ended last.
-   * - 31:8
+   * - 11:8
+     - CKE_LOW
+     - RO
+     - 0
+     - Bit r is set once the init player has ended without raising CKE on
+       rank r. Such a rank takes no refresh slot and no commit PREA.
+       Skip-init raises CKE on every rank and leaves these bits clear.
+       Cleared only by a core reset.
+   * - 31:12
      - Reserved
      - RO
      - 0
@@ -441,8 +450,8 @@ the steps below.
    port, the hard front end and the data path are idle. There is no time
    limit on this wait.
 4. If STATUS.INIT_DONE is set, a PREA is issued to every rank that is hard in
-   the active configuration, one rank at a time in rank order, each waiting
-   for the previous one to issue.
+   the active configuration and whose STATUS.CKE_LOW bit is clear, one rank
+   at a time in rank order, each waiting for the previous one to issue.
 5. The shadow copy is copied to the active copy in one core cycle and the
    ports are released in the same cycle.
 6. STATUS.BUSY clears, STATUS.CODE reads 0 and IRQ_STATUS.COMMIT is set.
@@ -481,7 +490,10 @@ checked.
        or above 37 (section 9.7)
    * - 5
      - ScrubFit
-     - Not checked in this release, because the patrol scrubber is not built
+     - REF_EN is set and, for some rank r, the refresh slot
+       ceil(N_slot / 4) + PD_EN[r] T_wake of the interface specification,
+       section 14.2, scrub lines included, is longer than W = floor(tREFI /
+       32)
    * - 6
      - PdBudget
      - A rank with its RANK_HARD and PD_EN bits set has BOUND + E greater than
@@ -491,6 +503,11 @@ checked.
    * - 7
      - Busy
      - Shown while a commit runs. A COMMIT write in that time is ignored.
+   * - 8
+     - CkeLow
+     - A rank whose STATUS.CKE_LOW bit is set is used: its RANK_HARD bit is
+       set, an enabled hard port names it, or a soft port is enabled and one
+       of RANK_TBL entries 0 to 2^RANK_BITS - 1 names it
 
 8.5 Skip-init
 -------------
@@ -803,8 +820,9 @@ DFI0 holds the PHY latencies in DFI PHY clocks and DFI1 the ODT maps.
 8.6.6 REF (0x1D0)
 ~~~~~~~~~~~~~~~~~
 
-REF holds the refresh, ZQ, scrub and update slot settings. These take effect
-when refresh is built and are stored and committed now.
+REF holds the refresh, ZQ, scrub and update slot settings. SCRUB_EN and
+SCRUB_COUNT lengthen the refresh slot of every rank and take part in the
+ScrubFit check. In BUILD=min they have no effect.
 
 .. list-table:: REF
    :header-rows: 1
@@ -835,8 +853,9 @@ when refresh is built and are stored and committed now.
 8.6.7 PWR0 (0x1D4), PWR1 (0x1D8) and PWR2 (0x1DC)
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The power registers are stored and committed now. PD_EN, LP_EN and
-LP_WAKEUP_CYCLES already take part in the PdBudget check.
+The power registers hold the power-down, self-refresh and DFI low-power
+settings. PD_EN, LP_EN and LP_WAKEUP_CYCLES also take part in the PdBudget
+and ScrubFit checks.
 
 .. list-table:: PWR0, PWR1 and PWR2
    :header-rows: 1

@@ -34,6 +34,7 @@ module vd_csr
   output maint_req_t [NumRanks-1:0] maint_o,
   input  logic       [NumRanks-1:0] maint_ack_i,
   output logic       [NumRanks-1:0] hold_o,
+  output logic       [NumRanks-1:0] hold_next_o,
   output logic                      dram_reset_n_o,
   output logic                      dram_ready_o,
 
@@ -41,6 +42,8 @@ module vd_csr
   output logic                               init_start_o,
   input  logic                               init_busy_i,
   input  logic                               init_done_i,
+  input  logic [               NumRanks-1:0] init_cke_up_i,
+  output logic [               NumRanks-1:0] rank_down_o,
   input  logic [$clog2(2 * InitEntries)-1:0] init_rd_addr_i,
   output logic [                       31:0] init_rd_data_o,
 
@@ -268,18 +271,21 @@ module vd_csr
     .skip_init_i   (ctrl_we && wdata_q[CtrlSkipInit]),
     .player_busy_i (init_busy_i),
     .player_done_i (init_done_i),
+    .player_up_i   (init_cke_up_i),
     .stop_o        (stop_o),
     .drained_i     (drained_i),
     .maint_o       (maint_o),
     .maint_ack_i   (maint_ack_i),
     .hold_o        (hold_o),
+    .hold_next_o   (hold_next_o),
     .dram_reset_n_o(dram_reset_n_o),
     .busy_o        (commit_busy),
     .code_o        (commit_code),
     .init_busy_o   (init_busy),
     .init_done_o   (init_done),
     .commit_end_o  (commit_end),
-    .init_end_o    (init_end)
+    .init_end_o    (init_end),
+    .rank_down_o   (rank_down_o)
   );
 
   // ===========================================================================
@@ -406,12 +412,13 @@ module vd_csr
   logic [31:0] status;
 
   always_comb begin
-    status      = '0;
-    status[0]   = commit_busy;
-    status[1]   = dram_busy;
-    status[2]   = dram_ready;
-    status[3]   = stop_o;
-    status[7:4] = commit_code;
+    status       = '0;
+    status[0]    = commit_busy;
+    status[1]    = dram_busy;
+    status[2]    = dram_ready;
+    status[3]    = stop_o;
+    status[7:4]  = commit_code;
+    status[11:8] = rank_down_o;
   end
 
   always_comb begin

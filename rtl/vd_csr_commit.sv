@@ -23,8 +23,9 @@ module vd_csr_commit
   // Requests from CTRL, and the state of the init player
   input logic commit_i,
   input logic skip_init_i,
-  input logic player_busy_i,
-  input logic player_done_i,
+  input logic                player_busy_i,
+  input logic                player_done_i,
+  input logic [NumRanks-1:0] player_up_i,
 
   // Quiesce and maintenance
   output logic                      stop_o,
@@ -32,6 +33,7 @@ module vd_csr_commit
   output maint_req_t [NumRanks-1:0] maint_o,
   input  logic       [NumRanks-1:0] maint_ack_i,
   output logic       [NumRanks-1:0] hold_o,
+  output logic       [NumRanks-1:0] hold_next_o,
   output logic                      dram_reset_n_o,
 
   // Status
@@ -40,7 +42,8 @@ module vd_csr_commit
   output logic         init_busy_o,
   output logic         init_done_o,
   output logic         commit_end_o,
-  output logic         init_end_o
+  output logic         init_end_o,
+  output logic [NumRanks-1:0] rank_down_o
 );
 
   // Write data latency limits, tphy_wrlat + tphy_wrdata in nCK. The encoded
@@ -237,6 +240,87 @@ module vd_csr_commit
     end
   end
 
+  // ===========================================================================
+  // Refresh slot of the shadow set, as the refresh unit computes it
+  // ===========================================================================
+  // Free-running stages. The shadow stands still from the start of a commit,
+  // and the ranks are judged well after the stages have settled.
+  slot_nck_t close_q, q_rd_q, q_wr_q, base_q, turn_q, line_q, scrub_nck_q, slot_nck_q;
+  slot_nck_t slot_cycles_q;
+  slot_nck_t wake_q;
+  logic      scrub_on_q;
+  logic [3:0] scrub_count_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q       <= '0;
+      q_rd_q        <= '0;
+      q_wr_q        <= '0;
+      base_q        <= '0;
+      turn_q        <= '0;
+      line_q        <= '0;
+      scrub_nck_q   <= '0;
+      slot_nck_q    <= '0;
+      slot_cycles_q <= '0;
+      wake_q        <= '0;
+      scrub_on_q    <= 1'b0;
+      scrub_count_q <= '0;
+    end else begin
+      close_q       <= slot_close_nck(shadow_i.timing);
+      q_rd_q        <= slot_q_rd(shadow_i.timing);
+      q_wr_q        <= slot_q_wr(shadow_i.timing);
+      scrub_on_q    <= ScrubEnable && shadow_i.refresh.scrub_en
+                    && (shadow_i.refresh.scrub_count != '0);
+      scrub_count_q <= shadow_i.refresh.scrub_count;
+      wake_q        <= ((slot_nck_t'(shadow_i.timing.cke) + slot_nck_t'(shadow_i.timing.xp)
+                       + slot_nck_t'(NumPhases - 1)) >> 2) + slot_nck_t'(8)
+                    + (shadow_i.pwr.lp_en ? slot_nck_t'(shadow_i.pwr.lp_wakeup_cycles) : '0);
+
+      base_q        <= slot_base_nck(shadow_i.timing, close_q, shadow_i.refresh.zq_en);
+      turn_q        <= slot_turn(shadow_i.timing, q_rd_q, q_wr_q);
+      line_q        <= slot_line_nck(shadow_i.timing, q_rd_q, q_wr_q, turn_q);
+      scrub_nck_q   <= scrub_on_q ? slot_nck_t'(scrub_count_q) * line_q : '0;
+      slot_nck_q    <= base_q + scrub_nck_q;
+      slot_cycles_q <= (slot_nck_q + slot_nck_t'(NumPhases - 1)) >> 2;
+    end
+  end
+
+  // ===========================================================================
+  // Ranks in use and ranks that init never woke
+  // ===========================================================================
+  // The player reports the ranks it raised CKE on, and skip-init raises
+  // every rank.
+  logic [NumRanks-1:0] down;
+  logic [NumRanks-1:0] use_d;
+  logic [NumRanks-1:0] use_q;
+
+  assign down = init_done_q ? '0 : (player_done_i ? ~player_up_i : '0);
+
+  always_comb begin
+    logic soft_any;
+    soft_any = 1'b0;
+    use_d    = shadow_i.rank_hard;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (shadow_i.port[p].enable && shadow_i.port[p].hard) use_d[shadow_i.port[p].rank] = 1'b1;
+      if (shadow_i.port[p].enable && !shadow_i.port[p].hard) soft_any = 1'b1;
+    end
+    for (int k = 0; k < NumRanks; k++) begin
+      if (soft_any && (3'(k) < (3'd1 << shadow_i.soft_map.rank_bits))) begin
+        use_d[shadow_i.soft_map.rank_tbl[k]] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      use_q <= '0;
+    end else begin
+      use_q <= use_d;
+    end
+  end
+
+  assign rank_down_o = down;
+
   // Power-down exit time in cycles, common to every rank
   logic [8:0] exit_nck;
   logic [8:0] exit_cycles;
@@ -273,6 +357,10 @@ module vd_csr_commit
       rank_facts_q.budget      <= shadow_i.pwr.hard_budget[rank_q];
       rank_facts_q.table_used  <= 3'(rank_q) < (3'd1 << shadow_i.soft_map.rank_bits);
       rank_facts_q.table_hard  <= shadow_i.rank_hard[shadow_i.soft_map.rank_tbl[rank_q]];
+      rank_facts_q.slot_over   <= shadow_i.refresh.ref_en
+                               && (slot_cycles_q + (shadow_i.pwr.pd_en[rank_q] ? wake_q : '0)
+                                   > (slot_nck_t'(shadow_i.timing.refi) >> 5));
+      rank_facts_q.cke_low     <= use_q[rank_q] && down[rank_q];
     end
   end
 
@@ -340,6 +428,12 @@ module vd_csr_commit
     if (rank_valid_q) begin
       if (rank_facts_q.budget_used && rank_facts_q.need > 17'(rank_facts_q.budget)) begin
         fail_d[CommitPdBudget] = 1'b1;
+      end
+      if (rank_facts_q.slot_over) begin
+        fail_d[CommitScrubFit] = 1'b1;
+      end
+      if (rank_facts_q.cke_low) begin
+        fail_d[CommitCkeLow] = 1'b1;
       end
       if (soft_seen_q && (shadow_i.soft_map.rank_bits == 2'd3
                           || (rank_facts_q.table_used && rank_facts_q.table_hard))) begin
@@ -423,9 +517,11 @@ module vd_csr_commit
   rank_t                walk_next;
 
   // Precharge the ranks the old configuration may have left rows open in.
-  // Nothing can be open before the DRAM has been initialised.
+  // Nothing can be open before the DRAM has been initialised, nor in a rank
+  // whose CKE stayed low, which would never take the PREA.
   assign walk_start = init_start || (state_q == CommitPreaStart && state_d == CommitPreaWait);
-  assign walk_mask  = init_start ? '1 : (rank_hard_i & {NumRanks{init_done_q || player_done_i}});
+  assign walk_mask  = init_start ? '1
+                    : (rank_hard_i & ~down & {NumRanks{init_done_q || player_done_i}});
   assign walk_cmd   = init_start ? CmdPdx : CmdPrea;
   assign walk_busy  = (walk_mask_q != '0);
 
@@ -474,6 +570,13 @@ module vd_csr_commit
 
   assign hold_o = maint_valid;
 
+  // The walker asks a rank in the cycle after it picks it
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      hold_next_o[r] = walk_busy && !walk_valid_q && (walk_next == rank_t'(r));
+    end
+  end
+
   // ===========================================================================
   // Assertions
   // ===========================================================================
@@ -483,6 +586,8 @@ module vd_csr_commit
   end
 
   `VD_ASSERT_ONEHOT0(a_one_rank_at_a_time, maint_valid, clk_i, rst_ni)
+  `VD_ASSERT(a_hold_announced, (maint_valid & ~$past(maint_valid) & ~$past(hold_next_o)) == '0,
+             clk_i, rst_ni)
   `VD_ASSERT(a_copy_while_stopped, copy_o |-> stop_q, clk_i, rst_ni)
   `VD_ASSERT(a_stop_inside_commit, stop_q |-> busy_o, clk_i, rst_ni)
   `VD_ASSERT(a_shadow_frozen, busy_o && $past(busy_o) |-> $stable(shadow_i), clk_i, rst_ni)

@@ -39,13 +39,15 @@ package vd_csr_pkg;
     logic [5:0]          size_log2;
   } port_facts_t;
 
-  // One rank's power-down budget and soft rank table entry
+  // One rank's power-down budget, soft rank table entry, refresh slot and CKE
   typedef struct packed {
     logic        budget_used;  // hard rank with power-down enabled
     logic [16:0] need;         // bound plus exit time
     logic [15:0] budget;
     logic        table_used;   // rank select value reachable by soft ports
     logic        table_hard;   // table entry names a hard rank
+    logic        slot_over;    // refresh slot, scrub included, longer than W
+    logic        cke_low;      // rank in use whose CKE init never raised
   } rank_facts_t;
 
 endpackage

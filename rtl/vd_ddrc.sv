@@ -61,6 +61,7 @@ module vd_ddrc
   logic                          drained;
   maint_req_t [NumRanks-1:0]     csr_maint;
   logic [NumRanks-1:0]           csr_hold;
+  logic [NumRanks-1:0]           csr_hold_next;
   logic [NumRanks-1:0]           csr_ack;
   logic [NumRanks-1:0]           maint_ack;
   logic                          dram_reset_n;
@@ -69,6 +70,8 @@ module vd_ddrc
   logic                          init_start;
   logic                          init_busy;
   logic                          init_done;
+  logic [NumRanks-1:0]           init_cke_up;
+  logic [NumRanks-1:0]           rank_down;
   logic [$clog2(2 * vd_reg_pkg::InitEntries)-1:0] init_rd_addr;
   logic [31:0]                   init_rd_data;
   decerr_log_t [NumPorts-1:0]    decerr_log;
@@ -99,11 +102,14 @@ module vd_ddrc
     .maint_o       (csr_maint),
     .maint_ack_i   (csr_ack),
     .hold_o        (csr_hold),
+    .hold_next_o   (csr_hold_next),
     .dram_reset_n_o(csr_reset_n),
     .dram_ready_o  (dram_ready),
     .init_start_o  (init_start),
     .init_busy_i   (init_busy),
     .init_done_i   (init_done),
+    .init_cke_up_i (init_cke_up),
+    .rank_down_o   (rank_down),
     .init_rd_addr_i(init_rd_addr),
     .init_rd_data_o(init_rd_data),
     .decerr_i      (decerr_log),
@@ -225,6 +231,7 @@ module vd_ddrc
     .start_i       (init_start),
     .busy_o        (init_busy),
     .done_o        (init_done),
+    .cke_up_o      (init_cke_up),
     .table_addr_o  (init_rd_addr),
     .table_data_i  (init_rd_data),
     .maint_o       (init_maint),
@@ -266,6 +273,18 @@ module vd_ddrc
   logic                          ref_ctrlupd_req;
   logic                          ref_phyupd_ack;
   logic                          ref_phymstr_ack;
+  logic [NumRanks-1:0]           ref_hold_next;
+  logic [NumRanks-1:0]           rank_self;
+  logic                          lp_active;
+  logic [NumRanks-1:0]           scrub_busy;
+  // Scrub phase of the refresh slot, for the patrol scrubber
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic [NumRanks-1:0]           scrub_start;
+  logic [NumRanks-1:0]           scrub_stop;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // No patrol scrubber in this build yet
+  assign scrub_busy = '0;
 
   always_comb begin
     ref_cfg = cfg;
@@ -282,7 +301,14 @@ module vd_ddrc
     .maint_o      (ref_maint),
     .maint_ack_i  (ref_ack),
     .hold_o       (ref_hold),
+    .hold_next_o  (ref_hold_next),
     .soft_busy_i  ('0),
+    .self_i       (rank_self),
+    .lp_active_i  (lp_active),
+    .rank_down_i  (rank_down),
+    .scrub_start_o(scrub_start),
+    .scrub_stop_o (scrub_stop),
+    .scrub_busy_i (scrub_busy),
     .dfi_i        (dfi_i),
     .ctrlupd_req_o(ref_ctrlupd_req),
     .phyupd_ack_o (ref_phyupd_ack),
@@ -300,17 +326,20 @@ module vd_ddrc
   // Power state for observation only, nothing in the core acts on it
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumRanks-1:0]           rank_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          lp_req;
   logic [3:0]                    lp_wakeup;
-  logic                          lp_active;
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  // Work of a rank: a line at a hard port's map or a request in the front end
+  // Work of a rank: a line at a hard port's map or a request in the front
+  // end, or a soft port's line waiting at its map for the rank
   always_comb begin
     rank_pending = '0;
     for (int p = 0; p < NumPorts; p++) begin
       if (cfg.port[p].enable && cfg.port[p].hard && (hard_busy[p] || hard_req_valid[p])) begin
         rank_pending[cfg.port[p].rank] = 1'b1;
+      end
+      if (cfg.port[p].enable && !cfg.port[p].hard && dram_req_valid[p]) begin
+        rank_pending[dram_req[p].rank] = 1'b1;
       end
     end
   end
@@ -324,6 +353,7 @@ module vd_ddrc
     .ref_hold_i      (ref_hold),
     .ref_ack_o       (ref_ack),
     .upd_open_i      (ref_slot[NumRanks]),
+    .hold_next_i     (ref_hold_next | csr_hold_next),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -337,7 +367,8 @@ module vd_ddrc
     .lp_ctrl_wakeup_o(lp_wakeup),
     .lp_ctrl_ack_i   (dfi_i.lp_ctrl_ack),
     .lp_active_o     (lp_active),
-    .low_o           (rank_low)
+    .low_o           (rank_low),
+    .self_o          (rank_self)
   );
 
   vd_arb u_arb (

@@ -13,9 +13,10 @@ module vd_init
   input logic rst_ni,
 
   // Start and state, from and to the register file
-  input  logic start_i,
-  output logic busy_o,
-  output logic done_o,
+  input  logic                start_i,
+  output logic                busy_o,
+  output logic                done_o,
+  output logic [NumRanks-1:0] cke_up_o,
 
   // Init table, read data one cycle after the address
   output logic [TableAddrWidth-1:0] table_addr_o,
@@ -399,6 +400,7 @@ module vd_init
   assign hold_o         = {NumRanks{busy_q}};
   assign busy_o         = busy_q;
   assign done_o         = done_q;
+  assign cke_up_o       = up_q;
   assign dram_reset_n_o = reset_n_q;
   assign init_start_o   = start_q;
   assign phymstr_ack_o  = ack_q;

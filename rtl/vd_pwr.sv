@@ -20,6 +20,7 @@ module vd_pwr
   input  logic       [NumRanks-1:0] ref_hold_i,
   output logic       [NumRanks-1:0] ref_ack_o,
   input  logic                      upd_open_i,
+  input  logic       [NumRanks-1:0] hold_next_i,
 
   // Init player, commit and skip-init
   input  maint_req_t [NumRanks-1:0] sys_maint_i,
@@ -43,8 +44,9 @@ module vd_pwr
   input  logic       lp_ctrl_ack_i,
   output logic       lp_active_o,
 
-  // CKE low per rank
-  output logic [NumRanks-1:0] low_o
+  // CKE low per rank, and ranks in their own self-refresh
+  output logic [NumRanks-1:0] low_o,
+  output logic [NumRanks-1:0] self_o
 );
 
   // ===========================================================================
@@ -84,6 +86,10 @@ module vd_pwr
   // ===========================================================================
   logic [NumRanks-1:0] want;
   logic                quiet;
+  logic                slot_ref;
+
+  // Refresh slots run whenever REF_EN is set and the window is not zero
+  assign slot_ref = cfg_i.refresh.ref_en && (cfg_i.timing.refi[15:5] != '0);
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_rank
     vd_pwr_rank u_rank (
@@ -103,6 +109,8 @@ module vd_pwr
       .sys_hold_i (sys_hold_i[r]),
       .sys_ack_o  (sys_ack_o[r]),
       .upd_open_i (upd_open_i),
+      .hold_next_i(hold_next_i[r]),
+      .slot_ref_i (slot_ref),
       .maint_o    (maint_o[r]),
       .hold_o     (hold_o[r]),
       .maint_ack_i(maint_ack_i[r]),
@@ -112,7 +120,8 @@ module vd_pwr
       .pending_i  (pending_q[r]),
       .quiet_i    (quiet),
       .want_o     (want[r]),
-      .low_o      (low_o[r])
+      .low_o      (low_o[r]),
+      .self_o     (self_o[r])
     );
   end
 

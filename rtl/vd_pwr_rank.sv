@@ -27,6 +27,8 @@ module vd_pwr_rank
   input  logic       sys_hold_i,
   output logic       sys_ack_o,
   input  logic       upd_open_i,
+  input  logic       hold_next_i,
+  input  logic       slot_ref_i,
 
   // Arbiter
   output maint_req_t maint_o,
@@ -40,7 +42,8 @@ module vd_pwr_rank
   // Low-power handshake
   input  logic quiet_i,
   output logic want_o,
-  output logic low_o
+  output logic low_o,
+  output logic self_o
 );
 
   typedef enum logic [1:0] {
@@ -152,6 +155,17 @@ module vd_pwr_rank
     return req;
   endfunction
 
+  // No entry is shown while another unit holds the rank, nor in the cycle
+  // before a hold starts, because the arbiter would decide it in the hold's
+  // first cycle. With refresh slots running, the REF owed before a
+  // self-refresh entry comes from the rank's next slot, which keeps it apart
+  // from the REF of every other rank.
+  logic entry_free;
+  logic slot_owed;
+
+  assign entry_free = !foreign && !wake && !held && !hold_next_i;
+  assign slot_owed  = owed_q && slot_ref_i;
+
   always_comb begin
     show     = '0;
     show_src = ShownNone;
@@ -160,10 +174,10 @@ module vd_pwr_rank
       if (fwd_valid) begin
         show     = fwd;
         show_src = fwd_sys ? ShownSys : ShownRef;
-      end else if (!foreign && !wake && target_q == TargetDown) begin
+      end else if (entry_free && target_q == TargetDown) begin
         show     = own_req(CmdPde);
         show_src = ShownOwn;
-      end else if (!foreign && !wake && target_q == TargetSelf) begin
+      end else if (entry_free && target_q == TargetSelf && !slot_owed) begin
         show     = own_req(!closed_q ? CmdPrea : owed_q ? CmdRef : CmdSre);
         show_src = ShownOwn;
       end
@@ -195,6 +209,7 @@ module vd_pwr_rank
   assign ref_ack_o = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
   assign sys_ack_o = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
   assign low_o     = (power_q != PowerUp);
+  assign self_o    = own_q && (power_q == PowerSelf);
 
   // ===========================================================================
   // Next state
@@ -204,10 +219,13 @@ module vd_pwr_rank
   logic self_due;
   logic idle;
 
-  assign idle     = !pending_i && !work_i;
+  assign idle = !pending_i && !work_i;
   assign entry_ok = ready_i && idle && !fwd_valid && !held && (power_q == PowerUp || own_low);
   assign down_due = pd_en_i && (pd_count_q >= pd_idle_i);
-  assign self_due = sr_allow_i && (sr_req_i || (sr_en_i && (sr_count_q >= sr_idle_i)));
+  // While the REF owed after an exit waits for a slot, the rank may take
+  // power-down instead.
+  assign self_due = sr_allow_i && !slot_owed
+                 && (sr_req_i || (sr_en_i && (sr_count_q >= sr_idle_i)));
 
   always_comb begin
     power_d  = power_q;
@@ -303,6 +321,10 @@ module vd_pwr_rank
   `VD_ASSERT(a_command_when_up, maint_o.valid && !exit_shown && !foreign |-> power_q == PowerUp,
              clk_i, rst_ni)
   `VD_ASSERT(a_ref_before_self, own_shown && maint_o.cmd == CmdSre |-> !owed_q, clk_i, rst_ni)
+  `VD_ASSERT(a_no_entry_before_slot, own_shown && hold_next_i |-> exit_shown, clk_i, rst_ni)
+  `VD_ASSERT(a_no_entry_when_held, own_shown && held |-> exit_shown, clk_i, rst_ni)
+  `VD_ASSERT(a_own_ref_without_slots, own_shown && maint_o.cmd == CmdRef |-> !slot_ref_i, clk_i,
+             rst_ni)
   `VD_ASSERT(a_self_entry_allowed, own_shown && maint_o.cmd == CmdSre |-> sr_allow_i, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_maint_known, maint_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)

@@ -18,7 +18,18 @@ module vd_ref
   output maint_req_t [NumRanks-1:0] maint_o,
   input  logic       [NumRanks-1:0] maint_ack_i,
   output logic       [NumRanks-1:0] hold_o,
+  output logic       [NumRanks-1:0] hold_next_o,
   input  logic       [NumRanks-1:0] soft_busy_i,
+
+  // Power state and ranks that init never woke
+  input logic [NumRanks-1:0] self_i,
+  input logic                lp_active_i,
+  input logic [NumRanks-1:0] rank_down_i,
+
+  // Patrol scrub phase of a refresh slot
+  output logic [NumRanks-1:0] scrub_start_o,
+  output logic [NumRanks-1:0] scrub_stop_o,
+  input  logic [NumRanks-1:0] scrub_busy_i,
 
   // DFI update and PHY master handshakes. Read data, init and low-power
   // fields belong to other units.
@@ -34,19 +45,17 @@ module vd_ref
   output logic              idle_o
 );
 
-  localparam int unsigned NckWidth = 13;
   localparam int unsigned CycWidth = 11;
+  localparam int unsigned CountWidth = 4;
 
-  typedef logic [NckWidth-1:0] nck_t;
+  typedef vd_reg_pkg::slot_nck_t slot_nck_t;
   typedef logic [CycWidth-1:0] cyc_t;
   typedef logic signed [4:0] credit_t;
 
-  // Level 2 wait of one maintenance command, nCK
-  localparam nck_t PaWait = nck_t'(4 * NumRanks + 1);
-  // Ack to the decision of the next request of the rank, nCK
-  localparam nck_t NextGap = nck_t'(8);
   // Last phase of a command and its burst after the DFI latencies, nCK
-  localparam nck_t DrainMargin = nck_t'(8);
+  localparam slot_nck_t DrainMargin = slot_nck_t'(8);
+  // Cycles from the scrubber's last decision to the decision of the REF
+  localparam cyc_t StopMargin = cyc_t'(3);
   localparam credit_t CreditMax = 5'sd8;
   localparam credit_t CreditMin = -5'sd8;
   localparam credit_t CreditTop = 5'sd15;
@@ -56,102 +65,123 @@ module vd_ref
     $error("vd_ref: the refresh frame is laid out for four ranks");
   end
 
-  function automatic nck_t nck_max(input nck_t a, input nck_t b);
-    return (a > b) ? a : b;
-  endfunction
-
   function automatic cyc_t cyc_min(input cyc_t a, input cyc_t b);
     return (a < b) ? a : b;
   endfunction
 
-  function automatic cyc_t to_cycles(input nck_t value);
-    nck_t rounded;
-    rounded = value + nck_t'(NumPhases - 1);
-    return cyc_t'(rounded >> 2);
+  // Cycles of an nCK count, saturated to the cycle width
+  function automatic cyc_t to_cycles(input slot_nck_t value);
+    slot_nck_t rounded;
+    rounded = (value + slot_nck_t'(NumPhases - 1)) >> 2;
+    return (rounded > slot_nck_t'({CycWidth{1'b1}})) ? '1 : cyc_t'(rounded);
+  endfunction
+
+  // Slot of nck plus extra cycles, cut to the window
+  function automatic cyc_t fit_window(input slot_nck_t nck, input cyc_t extra, input cyc_t window);
+    slot_nck_t cycles;
+    cycles = ((nck + slot_nck_t'(NumPhases - 1)) >> 2) + slot_nck_t'(extra);
+    return (cycles < slot_nck_t'(window)) ? cyc_t'(cycles) : window;
   endfunction
 
   // ===========================================================================
   // Slot lengths from the active configuration
   // ===========================================================================
   // A hard slot covers, in nCK from its first cycle: the limits of the
-  // rank's last command before the hold (T_close), the PREA, tRP, the REF,
-  // tRFC and, with ZQ enabled, the ZQCS and tZQCS. Each command adds one
-  // level 2 wait. A request follows the ack of the previous one two cycles
-  // later at the earliest, so tRP and tRFC count as at least 8 nCK.
-  //
-  // A rank that may be in power-down is woken first, which takes at most
-  // the power-down exit time of the latency bound.
+  // rank's last command before the hold (T_close), the PREA, tRP, the scrub
+  // lines, the REF, tRFC and, with ZQ enabled, the ZQCS and tZQCS. A rank
+  // that may be in power-down is woken first.
   //
   // The update slot drains the data of the last commands before the hold,
   // and in self-refresh it leaves tXS after the SRX before its end.
   //
-  // The lengths follow the active set three cycles late. A slot that starts
-  // within three cycles of a commit runs with the old length, and the timing
-  // state of the arbiter still keeps the DRAM legal then.
-  nck_t close_d, close_q, rp_d, rp_q, rfc_d, rfc_q, zq_d, zq_q, ref_nck_q;
-  cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q;
+  // The terms are registered between the package functions, so the lengths
+  // follow the active set six cycles late. A slot that starts within six
+  // cycles of a commit runs with the old length, and the timing state of the
+  // arbiter still keeps the DRAM legal then.
+  slot_nck_t close_q, base_q, q_rd_q, q_wr_q, turn_q, line_q, scrub_nck_q, ref_nck_q;
+  slot_nck_t tail_nck_q, rfc_zq_d, rfc_zq_q;
+  cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q, stop_q;
   cyc_t wake_d, wake_q;
-  cyc_t [NumRanks-1:0] ref_len_q;
-  logic [NumRanks-1:0] pd_en_q;
-  logic [         9:0] upd_slot_q;
+  cyc_t [  NumRanks-1:0] ref_len_q;
+  logic [  NumRanks-1:0] pd_en_q;
+  logic [           9:0] upd_slot_q;
+  logic [CountWidth-1:0] scrub_count_q;
   logic [7:0] data_d, data_q;
+  logic scrub_on_d, scrub_on_q;
 
   always_comb begin
-    nck_t write_recovery, write_data, read_data, exit_nck;
+    slot_nck_t write_data, read_data, exit_nck;
 
-    write_recovery = nck_t'(cfg_i.timing.cwl) + nck_t'(BurstBeats / 2) + nck_t'(cfg_i.timing.wr);
-    close_d        = nck_max(nck_t'(cfg_i.timing.ras), nck_t'(cfg_i.timing.rtp));
-    close_d        = nck_max(nck_max(close_d, write_recovery) + nck_t'(3), nck_t'(NumPhases));
-    rp_d           = nck_max(nck_t'(cfg_i.timing.rp), NextGap);
-    rfc_d          = nck_max(nck_t'(cfg_i.timing.rfc), NextGap);
-    zq_d           = cfg_i.refresh.zq_en ? nck_t'(cfg_i.timing.zqcs) + PaWait : '0;
-    window_d       = cyc_t'(cfg_i.timing.refi >> 5);
-    write_data     = nck_t'(cfg_i.dfi.tphy_wrlat) + nck_t'(cfg_i.dfi.tphy_wrdata);
-    read_data      = nck_t'(cfg_i.dfi.trddata_en) + nck_t'(cfg_i.dfi.tphy_rdlat);
-    data_d         = 8'(nck_max(write_data, read_data));
-    exit_nck       = nck_t'(cfg_i.timing.cke) + nck_t'(cfg_i.timing.xp);
-    wake_d         = to_cycles(exit_nck) + cyc_t'(8);
+    window_d   = cyc_t'(cfg_i.timing.refi >> 5);
+    write_data = slot_nck_t'(cfg_i.dfi.tphy_wrlat) + slot_nck_t'(cfg_i.dfi.tphy_wrdata);
+    read_data  = slot_nck_t'(cfg_i.dfi.trddata_en) + slot_nck_t'(cfg_i.dfi.tphy_rdlat);
+    data_d     = 8'(vd_reg_pkg::slot_max(write_data, read_data));
+    exit_nck   = slot_nck_t'(cfg_i.timing.cke) + slot_nck_t'(cfg_i.timing.xp);
+    wake_d     = to_cycles(exit_nck) + cyc_t'(8);
     if (cfg_i.pwr.lp_en) wake_d = wake_d + cyc_t'(cfg_i.pwr.lp_wakeup_cycles);
+    scrub_on_d = ScrubEnable && cfg_i.refresh.scrub_en && (cfg_i.refresh.scrub_count != '0);
+    rfc_zq_d = vd_reg_pkg::SlotPaWait +
+        vd_reg_pkg::slot_max(slot_nck_t'(cfg_i.timing.rfc), vd_reg_pkg::SlotNextGap) +
+        (cfg_i.refresh.zq_en ? slot_nck_t'(cfg_i.timing.zqcs) + vd_reg_pkg::SlotPaWait : '0);
   end
 
-  // Scrub lines add nothing to the slot until the scrubber exists
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      close_q    <= '0;
-      rp_q       <= '0;
-      rfc_q      <= '0;
-      zq_q       <= '0;
-      window_q   <= '0;
-      wake_q     <= '0;
-      pd_en_q    <= '0;
-      xs_q       <= '0;
-      upd_slot_q <= '0;
-      data_q     <= '0;
-      ref_nck_q  <= '0;
-      ref_len_q  <= '0;
-      upd_len_q  <= '0;
-      drain_q    <= '0;
-      exit_q     <= '0;
+      close_q       <= '0;
+      base_q        <= '0;
+      q_rd_q        <= '0;
+      q_wr_q        <= '0;
+      turn_q        <= '0;
+      line_q        <= '0;
+      scrub_nck_q   <= '0;
+      rfc_zq_q      <= '0;
+      tail_nck_q    <= '0;
+      scrub_on_q    <= 1'b0;
+      scrub_count_q <= '0;
+      window_q      <= '0;
+      wake_q        <= '0;
+      pd_en_q       <= '0;
+      xs_q          <= '0;
+      upd_slot_q    <= '0;
+      data_q        <= '0;
+      ref_nck_q     <= '0;
+      ref_len_q     <= '0;
+      upd_len_q     <= '0;
+      drain_q       <= '0;
+      exit_q        <= '0;
+      stop_q        <= '0;
     end else begin
-      close_q    <= close_d;
-      rp_q       <= rp_d;
-      rfc_q      <= rfc_d;
-      zq_q       <= zq_d;
-      window_q   <= window_d;
-      wake_q     <= wake_d;
-      pd_en_q    <= cfg_i.pwr.pd_en;
-      xs_q       <= cyc_t'(cfg_i.timing.xs);
-      upd_slot_q <= cfg_i.refresh.upd_slot;
-      data_q     <= data_d;
+      // Terms straight from the set
+      close_q       <= vd_reg_pkg::slot_close_nck(cfg_i.timing);
+      q_rd_q        <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
+      q_wr_q        <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
+      rfc_zq_q      <= rfc_zq_d;
+      scrub_on_q    <= scrub_on_d;
+      scrub_count_q <= cfg_i.refresh.scrub_count;
+      window_q      <= window_d;
+      wake_q        <= wake_d;
+      pd_en_q       <= cfg_i.pwr.pd_en;
+      xs_q          <= cyc_t'(cfg_i.timing.xs);
+      upd_slot_q    <= cfg_i.refresh.upd_slot;
+      data_q        <= data_d;
 
-      ref_nck_q  <= close_q + nck_t'(2) * PaWait + rp_q + rfc_q + zq_q;
+      // Slot without scrub, and the scrub line in two steps
+      base_q        <= vd_reg_pkg::slot_base_nck(cfg_i.timing, close_q, cfg_i.refresh.zq_en);
+      turn_q        <= vd_reg_pkg::slot_turn(cfg_i.timing, q_rd_q, q_wr_q);
+      line_q        <= vd_reg_pkg::slot_line_nck(cfg_i.timing, q_rd_q, q_wr_q, turn_q);
+
+      // Every scrub line of the slot, and the tail after the last one
+      scrub_nck_q   <= scrub_on_q ? slot_nck_t'(scrub_count_q) * line_q : '0;
+      tail_nck_q    <= line_q + rfc_zq_q;
+      ref_nck_q     <= base_q + scrub_nck_q;
 
       for (int r = 0; r < NumRanks; r++) begin
-        ref_len_q[r] <= cyc_min(to_cycles(ref_nck_q) + (pd_en_q[r] ? wake_q : '0), window_q);
+        ref_len_q[r] <= fit_window(ref_nck_q, pd_en_q[r] ? wake_q : '0, window_q);
       end
+      stop_q    <= to_cycles(tail_nck_q) + StopMargin;
       upd_len_q <= cyc_min(cyc_t'(upd_slot_q), window_q);
-      drain_q   <= cyc_t'(CmdDelay) + to_cycles(nck_t'(data_q) + DrainMargin);
-      exit_q    <= to_cycles(PaWait + nck_t'(xs_q)) + cyc_t'(2);
+      drain_q   <= cyc_t'(CmdDelay) + to_cycles(slot_nck_t'(data_q) + DrainMargin);
+      exit_q    <= to_cycles(vd_reg_pkg::SlotPaWait + slot_nck_t'(xs_q)) + cyc_t'(2);
     end
   end
 
@@ -185,7 +215,7 @@ module vd_ref
   // ===========================================================================
   // Window owner
   // ===========================================================================
-  logic [NumRanks-1:0] hard_q, busy_q;
+  logic [NumRanks-1:0] hard_q, busy_q, down_q;
   logic ref_en_q, zq_en_q;
   logic [7:0] zq_interval_q;
 
@@ -193,12 +223,14 @@ module vd_ref
     if (!rst_ni) begin
       hard_q        <= '0;
       busy_q        <= '0;
+      down_q        <= '0;
       ref_en_q      <= 1'b0;
       zq_en_q       <= 1'b0;
       zq_interval_q <= '0;
     end else begin
       hard_q        <= cfg_i.rank_hard;
       busy_q        <= soft_busy_i;
+      down_q        <= rank_down_i;
       ref_en_q      <= cfg_i.refresh.ref_en;
       zq_en_q       <= cfg_i.refresh.zq_en;
       zq_interval_q <= cfg_i.refresh.zq_interval;
@@ -229,7 +261,9 @@ module vd_ref
 
   // A soft rank owes one refresh at the start of its own window. It must
   // refresh once eight are owed, may postpone while busy, and pulls refreshes
-  // in while idle until eight are done ahead.
+  // in while idle until eight are done ahead. The DRAM refreshes itself in
+  // self-refresh, so the credit stands still there and the rank takes no
+  // slot. A rank that init never woke takes no refresh at all.
   always_comb begin
     owner       = rank_t'(win_q[2:1]);
     upd_window  = (win_q == 3'd1);
@@ -237,20 +271,26 @@ module vd_ref
 
     for (int r = 0; r < NumRanks; r++) begin
       credit_t next;
-      due[r]    = start_q && ref_en_q && !hard_q[r] && !win_q[0] && (owner == rank_t'(r));
+      logic    counts;
+      counts    = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r];
+      due[r]    = start_q && counts && !win_q[0] && (owner == rank_t'(r));
       next      = owed_q[r] + (due[r] ? credit_t'(1) : credit_t'(0));
-      urgent[r] = !hard_q[r] && ref_en_q && (next >= CreditMax);
-      want[r]   = urgent[r] || (!hard_q[r] && ref_en_q && !busy_q[r] && (next > CreditMin));
+      urgent[r] = counts && (next >= CreditMax);
+      want[r]   = urgent[r] || (counts && !busy_q[r] && (next > CreditMin));
     end
 
-    soft_go  = (urgent != '0) ? urgent : want;
+    soft_go = (urgent != '0) ? urgent : want;
     ref_rank = hard_window ? owner : first_from(soft_go, owner);
-    ref_go   = start_q && ref_en_q && !upd_window && (hard_window || (soft_go != '0));
-    upd_go   = start_q && upd_window && (upd_len_q != '0);
+    ref_go = start_q && ref_en_q && !upd_window && (hard_window ? !down_q[owner] : (soft_go != '0));
+    upd_go = start_q && upd_window && (upd_len_q != '0);
+
+    for (int r = 0; r < NumRanks; r++) begin
+      hold_next_o[r] = upd_go || (ref_go && (ref_rank == rank_t'(r)));
+    end
 
     for (int r = 0; r < NumRanks; r++) begin
       owed_d[r] = owed_q[r];
-      if (hard_q[r] || !ref_en_q) begin
+      if (hard_q[r] || !ref_en_q || down_q[r]) begin
         owed_d[r] = '0;
       end else if (due[r] && !ref_done[r]) begin
         owed_d[r] = (owed_q[r] == CreditTop) ? owed_q[r] : owed_q[r] + credit_t'(1);
@@ -290,18 +330,24 @@ module vd_ref
   vd_ref_slot #(
     .CycWidth(CycWidth)
   ) u_slot (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .start_i    (ref_go),
-    .rank_i     (ref_rank),
-    .hard_i     (hard_window),
-    .zq_i       (zq_now),
-    .len_i      (ref_len_q[ref_rank]),
-    .maint_o    (ref_maint),
-    .maint_ack_i(maint_ack_i),
-    .hold_o     (ref_hold),
-    .open_o     (ref_open),
-    .ref_done_o (ref_done)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .start_i      (ref_go),
+    .rank_i       (ref_rank),
+    .hard_i       (hard_window),
+    .zq_i         (zq_now),
+    .scrub_i      (scrub_on_q),
+    .len_i        (ref_len_q[ref_rank]),
+    .stop_i       (stop_q),
+    .self_i       (self_i),
+    .maint_o      (ref_maint),
+    .maint_ack_i  (maint_ack_i),
+    .hold_o       (ref_hold),
+    .open_o       (ref_open),
+    .ref_done_o   (ref_done),
+    .scrub_start_o(scrub_start_o),
+    .scrub_stop_o (scrub_stop_o),
+    .scrub_busy_i (scrub_busy_i)
   );
 
   vd_ref_upd #(
@@ -313,6 +359,7 @@ module vd_ref
     .len_i        (upd_len_q),
     .drain_i      (drain_q),
     .exit_i       (exit_q),
+    .lp_active_i  (lp_active_i),
     .ctrlupd_ack_i(dfi_i.ctrlupd_ack),
     .phyupd_req_i (dfi_i.phyupd_req),
     .phymstr_req_i(dfi_i.phymstr_req),
@@ -352,24 +399,32 @@ module vd_ref
     `VD_ASSERT(a_hold_in_slot, !hold_o[r] || slot_o[r] || upd_open, clk_i, rst_ni)
     `VD_ASSERT(a_ack_after_request, maint_ack_i[r] |-> $past(maint_o[r].valid), clk_i, rst_ni)
     `VD_ASSERT(a_credit_floor, owed_q[r] >= CreditMin, clk_i, rst_ni)
+    `VD_ASSERT(a_no_slot_in_self, !(ref_go && ref_rank == rank_t'(r) && !hard_window) || !self_i[r],
+               clk_i, rst_ni)
+    `VD_ASSERT(a_no_slot_down, !(ref_go && ref_rank == rank_t'(r)) || !down_q[r], clk_i, rst_ni)
+    `VD_ASSERT(a_scrub_in_slot, !scrub_start_o[r] || (ref_open[r] && ref_hold[r]), clk_i, rst_ni)
   end
 
 `ifndef VD_NO_ASSERT
   // A hard slot holds its rank for exactly the length it started with, and
   // the refresh slot fits its window once a new timing set has settled
-  cyc_t                      run_q;
-  cyc_t                      len_seen_q;
-  logic                      hard_seen_q;
-  logic                      hold_any;
-  logic                      hold_any_q;
-  logic                      hard_end;
-  logic                      slot_fits;
-  logic                [2:0] same_q;
-  vd_reg_pkg::timing_t       timing_q;
+  cyc_t                       run_q;
+  cyc_t                       len_seen_q;
+  logic                       hard_seen_q;
+  logic                       hold_any;
+  logic                       hold_any_q;
+  logic                       hard_end;
+  logic                       slot_fits;
+  logic                 [5:0] same_q;
+  vd_reg_pkg::timing_t        timing_q;
+  vd_reg_pkg::ref_cfg_t       refresh_q;
+  slot_nck_t                  slot_cycles;
 
-  assign hold_any  = (ref_hold != '0);
-  assign hard_end  = hard_seen_q && hold_any_q && !hold_any;
-  assign slot_fits = (to_cycles(ref_nck_q) + (pd_en_q != '0 ? wake_q : '0) <= window_q);
+  assign hold_any = (ref_hold != '0);
+  assign hard_end = hard_seen_q && hold_any_q && !hold_any;
+  assign slot_cycles = ((ref_nck_q + slot_nck_t'(NumPhases - 1)) >> 2)
+                     + (pd_en_q != '0 ? slot_nck_t'(wake_q) : '0);
+  assign slot_fits = (slot_cycles <= slot_nck_t'(window_q));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -378,11 +433,13 @@ module vd_ref
       hard_seen_q <= 1'b0;
       hold_any_q  <= 1'b0;
       timing_q    <= '0;
+      refresh_q   <= '0;
       same_q      <= '0;
     end else begin
       hold_any_q <= hold_any;
       timing_q   <= cfg_i.timing;
-      same_q     <= {same_q[1:0], timing_q == cfg_i.timing};
+      refresh_q  <= cfg_i.refresh;
+      same_q     <= {same_q[4:0], (timing_q == cfg_i.timing) && (refresh_q == cfg_i.refresh)};
       if (ref_go) begin
         run_q       <= '0;
         len_seen_q  <= ref_len_q[ref_rank];

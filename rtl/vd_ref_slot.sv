@@ -17,7 +17,10 @@ module vd_ref_slot
   input rank_t                rank_i,
   input logic                 hard_i,
   input logic                 zq_i,
+  input logic                 scrub_i,
   input logic  [CycWidth-1:0] len_i,
+  input logic  [CycWidth-1:0] stop_i,
+  input logic  [NumRanks-1:0] self_i,
 
   // Arbiter
   output maint_req_t [NumRanks-1:0] maint_o,
@@ -26,29 +29,37 @@ module vd_ref_slot
 
   // Slot state
   output logic [NumRanks-1:0] open_o,
-  output logic [NumRanks-1:0] ref_done_o
+  output logic [NumRanks-1:0] ref_done_o,
+
+  // Patrol scrubber
+  output logic [NumRanks-1:0] scrub_start_o,
+  output logic [NumRanks-1:0] scrub_stop_o,
+  input  logic [NumRanks-1:0] scrub_busy_i
 );
 
   typedef logic [CycWidth-1:0] cyc_t;
 
   typedef enum logic [2:0] {
-    SlotIdle = 3'd0,
-    SlotPrea = 3'd1,
-    SlotRef  = 3'd2,
-    SlotZq   = 3'd3,
-    SlotWait = 3'd4
+    SlotIdle     = 3'd0,
+    SlotPrea     = 3'd1,
+    SlotScrub    = 3'd2,
+    SlotScrubRun = 3'd3,
+    SlotRef      = 3'd4,
+    SlotZq       = 3'd5,
+    SlotWait     = 3'd6
   } slot_state_e;
 
   slot_state_e state_q, state_d;
   rank_t rank_q, rank_d;
   logic hard_q, hard_d;
   logic zq_q, zq_d;
+  logic scrub_q, scrub_d;
   cyc_t left_q, left_d;
   logic valid_q, valid_d;
   cmd_e cmd_q, cmd_d;
   logic hold_q, hold_d;
 
-  logic busy, ack, last, cut;
+  logic busy, ack, last, cut, scrubbing;
 
   // ===========================================================================
   // Sequence
@@ -56,31 +67,47 @@ module vd_ref_slot
   // left_q counts the cycles still to come after the current one. The
   // request is withdrawn for the last cycle, because the arbiter decides from
   // the request of the previous cycle and nothing may issue after the slot.
-  assign busy = (state_q != SlotIdle);
-  assign ack  = busy && maint_ack_i[rank_q];
-  assign last = busy && (left_q == '0);
-  assign cut  = busy && (left_q == cyc_t'(1));
+  assign busy      = (state_q != SlotIdle);
+  assign ack       = busy && maint_ack_i[rank_q];
+  assign last      = busy && (left_q == '0);
+  assign cut       = busy && (left_q == cyc_t'(1));
+  assign scrubbing = (state_q == SlotScrub) || (state_q == SlotScrubRun);
 
   always_comb begin
     state_d = state_q;
     rank_d  = rank_q;
     hard_d  = hard_q;
     zq_d    = zq_q;
+    scrub_d = scrub_q;
     left_d  = busy ? left_q - cyc_t'(1) : left_q;
     valid_d = valid_q;
     cmd_d   = cmd_q;
     hold_d  = hold_q;
 
-    // Scrub accesses go between the PREA and the REF once the scrubber is
-    // in place, and the slot length then grows by their time. A soft rank
-    // goes back to traffic after its last command, a hard rank at the end.
+    // A soft rank goes back to traffic after its last command, a hard rank
+    // at the end. A rank in its own self-refresh is not scrubbed, because
+    // its PREA was completed without a command.
     unique case (state_q)
       SlotPrea: begin
-        if (ack) begin
+        if (ack && scrub_q && !self_i[rank_q]) begin
+          state_d = SlotScrub;
+          valid_d = 1'b0;
+          cmd_d   = CmdRef;
+        end else if (ack) begin
           state_d = SlotRef;
           cmd_d   = CmdRef;
         end
       end
+
+      // The scrubber raises its busy flag in the cycle after the start
+      SlotScrub: state_d = SlotScrubRun;
+      SlotScrubRun: begin
+        if (!scrub_busy_i[rank_q]) begin
+          state_d = SlotRef;
+          valid_d = 1'b1;
+        end
+      end
+
       SlotRef: begin
         if (ack && zq_q) begin
           state_d = SlotZq;
@@ -117,6 +144,7 @@ module vd_ref_slot
       rank_d  = rank_i;
       hard_d  = hard_i;
       zq_d    = zq_i;
+      scrub_d = scrub_i;
       left_d  = len_i - cyc_t'(1);
       valid_d = (len_i > cyc_t'(1));
       cmd_d   = CmdPrea;
@@ -130,6 +158,7 @@ module vd_ref_slot
       rank_q  <= '0;
       hard_q  <= 1'b0;
       zq_q    <= 1'b0;
+      scrub_q <= 1'b0;
       left_q  <= '0;
       valid_q <= 1'b0;
       cmd_q   <= CmdNop;
@@ -139,6 +168,7 @@ module vd_ref_slot
       rank_q  <= rank_d;
       hard_q  <= hard_d;
       zq_q    <= zq_d;
+      scrub_q <= scrub_d;
       left_q  <= left_d;
       valid_q <= valid_d;
       cmd_q   <= cmd_d;
@@ -158,6 +188,8 @@ module vd_ref_slot
       maint_o[r].cmd   = (valid_q && here) ? cmd_q : CmdNop;
       hold_o[r]        = hold_q && here;
       open_o[r]        = busy && here;
+      scrub_start_o[r] = (state_q == SlotScrub) && here;
+      scrub_stop_o[r]  = busy && here && (!scrubbing || (left_q <= stop_i));
     end
   end
 
@@ -180,6 +212,10 @@ module vd_ref_slot
   `VD_ASSERT(a_no_request_last, !(last && valid_q), clk_i, rst_ni)
   `VD_ASSERT(a_request_held_rank, !valid_q || hold_q, clk_i, rst_ni)
   `VD_ASSERT(a_hard_hold_whole_slot, !(busy && hard_q) || hold_q, clk_i, rst_ni)
+  `VD_ASSERT(a_no_request_in_scrub, !(scrubbing && valid_q), clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_held, !scrubbing || hold_q, clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_after_prea, state_q == SlotScrub |-> $past(ack && cmd_q == CmdPrea), clk_i,
+             rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
 endmodule

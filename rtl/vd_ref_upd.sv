@@ -18,6 +18,9 @@ module vd_ref_upd
   input logic [CycWidth-1:0] drain_i,
   input logic [CycWidth-1:0] exit_i,
 
+  // DFI low-power handshake still running or settling
+  input logic lp_active_i,
+
   // PHY requests and the controller update acknowledge
   input logic ctrlupd_ack_i,
   input logic phyupd_req_i,
@@ -107,12 +110,14 @@ module vd_ref_upd
   assign late    = (left_q <= stop);
   assign acked   = busy ? maint_ack_i : '0;
   assign pending = mask_q & ~acked;
-  assign settled = (quiet_q == '0);
+  // No grant before the DFI low-power handshake has ended, because the PHY
+  // may still be waking up.
+  assign settled = (quiet_q == '0) && !lp_active_i;
 
   always_comb begin
     state_d       = state_q;
     left_d        = busy ? left_q - cyc_t'(1) : left_q;
-    quiet_d       = settled ? quiet_q : quiet_q - cyc_t'(1);
+    quiet_d       = (quiet_q == '0) ? quiet_q : quiet_q - cyc_t'(1);
     count_d       = count_q;
     mask_d        = pending;
     cmd_d         = cmd_q;

@@ -141,8 +141,100 @@ package vd_reg_pkg;
     CommitTimingRel   = 4'd4,   // CL - CWL > tRTR, or another scheduler relation
     CommitScrubFit    = 4'd5,   // scrub count does not fit the refresh slot
     CommitPdBudget    = 4'd6,   // hard bound plus power-down exit over budget
-    CommitBusy        = 4'd7    // commit while one is running
+    CommitBusy        = 4'd7,   // commit while one is running
+    CommitCkeLow      = 4'd8    // a rank in use never had its CKE raised
   } commit_code_e;
+
+  // ---------------------------------------------------------------------------
+  // Refresh slot terms, nCK
+  // ---------------------------------------------------------------------------
+  // Shared by the refresh unit and the commit check, each of which registers
+  // between the calls. Each term reads only its own fields of the set.
+  /* verilator lint_off UNUSEDSIGNAL */
+  localparam int unsigned SlotNckWidth = 20;
+
+  typedef logic [SlotNckWidth-1:0] slot_nck_t;
+
+  // Level 2 wait of one command of a rank, W_pa
+  localparam slot_nck_t SlotPaWait = slot_nck_t'(4 * NumRanks + 1);
+
+  // A request follows the ack of the previous one two cycles later at the
+  // earliest, so tRP and tRFC count as at least 8 nCK in a slot.
+  localparam slot_nck_t SlotNextGap = slot_nck_t'(8);
+
+  function automatic slot_nck_t slot_max(input slot_nck_t a, input slot_nck_t b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // One less, stopping at zero for an unset timing set
+  function automatic slot_nck_t slot_less(input slot_nck_t a);
+    return (a == '0) ? '0 : a - slot_nck_t'(1);
+  endfunction
+
+  // d = CL - CWL, taken as zero below zero
+  function automatic slot_nck_t slot_d(input timing_t t);
+    return (t.cl > t.cwl) ? slot_nck_t'(t.cl) - slot_nck_t'(t.cwl) : '0;
+  endfunction
+
+  // T_close, the limits of the rank's last command before the slot
+  function automatic slot_nck_t slot_close_nck(input timing_t t);
+    slot_nck_t close;
+    close = slot_max(slot_nck_t'(t.ras), slot_nck_t'(t.rtp));
+    close = slot_max(close, slot_nck_t'(t.cwl) + slot_nck_t'(BurstBeats / 2) + slot_nck_t'(t.wr));
+    return slot_max(close + slot_nck_t'(3), slot_nck_t'(NumPhases));
+  endfunction
+
+  // N_slot without scrub lines
+  function automatic slot_nck_t slot_base_nck(input timing_t t, input slot_nck_t close,
+                                              input logic zq_en);
+    return close + slot_nck_t'(2) * SlotPaWait + slot_max(slot_nck_t'(t.rp), SlotNextGap)
+         + slot_max(slot_nck_t'(t.rfc), SlotNextGap)
+         + (zq_en ? slot_nck_t'(t.zqcs) + SlotPaWait : '0);
+  endfunction
+
+  // Q_rd, a turn that ends with a read
+  function automatic slot_nck_t slot_q_rd(input timing_t t);
+    slot_nck_t g_rd;
+    g_rd = slot_max(slot_nck_t'(t.ccd_l), slot_nck_t'(4) + slot_nck_t'(t.wtr_l) + slot_nck_t'(t.cl));
+    return slot_less(g_rd + slot_nck_t'(t.rtr));
+  endfunction
+
+  // Q_wr, a turn that ends with a write
+  function automatic slot_nck_t slot_q_wr(input timing_t t);
+    slot_nck_t d;
+    slot_nck_t rtw_d;
+    d     = slot_d(t);
+    rtw_d = (slot_nck_t'(t.rtw) > d) ? slot_nck_t'(t.rtw) - d : '0;
+    return slot_less(slot_max(slot_nck_t'(t.ccd_l), rtw_d) + d + slot_nck_t'(t.rtr));
+  endfunction
+
+  // T_turn, the longest turn of another rank
+  function automatic slot_nck_t slot_turn(input timing_t t, input slot_nck_t q_rd,
+                                          input slot_nck_t q_wr);
+    slot_nck_t d;
+    slot_nck_t rtw_d;
+    slot_nck_t wtr_gap;
+    slot_nck_t g_2;
+    d       = slot_d(t);
+    rtw_d   = (slot_nck_t'(t.rtw) > d) ? slot_nck_t'(t.rtw) - d : '0;
+    wtr_gap = (t.wtr_l > t.wtr_s) ? slot_nck_t'(t.wtr_l) - slot_nck_t'(t.wtr_s) : '0;
+    g_2     = slot_max(slot_max(slot_nck_t'(t.ccd_l), rtw_d), wtr_gap);
+    return slot_max(q_rd, q_wr) + g_2 + d + slot_nck_t'(t.rtr) + slot_nck_t'(7);
+  endfunction
+
+  // T_line, one scrub line: ACT, read, rewrite and PRE with the CAS waits of
+  // a single requestor among NumRanks ranks
+  function automatic slot_nck_t slot_line_nck(input timing_t t, input slot_nck_t q_rd,
+                                              input slot_nck_t q_wr, input slot_nck_t turn);
+    slot_nck_t fixed;
+    slot_nck_t turns;
+    fixed = slot_nck_t'(2) * SlotPaWait + slot_nck_t'(t.rcd) + slot_nck_t'(t.rp)
+          + slot_nck_t'(t.wr) + slot_nck_t'(2) * (slot_nck_t'(t.cl) + slot_nck_t'(3))
+          + slot_nck_t'(8);
+    turns = slot_nck_t'(2 * (NumRanks - 1)) * turn;
+    return fixed + turns + q_rd + q_wr;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // ---------------------------------------------------------------------------
   // Register map, byte addresses on APB

@@ -118,7 +118,8 @@ enum vd_ddrc_commit_code {
   VD_DDRC_COMMIT_TIMING_REL    = 4,
   VD_DDRC_COMMIT_SCRUB_FIT     = 5,
   VD_DDRC_COMMIT_PD_BUDGET     = 6,
-  VD_DDRC_COMMIT_BUSY          = 7
+  VD_DDRC_COMMIT_BUSY          = 7,
+  VD_DDRC_COMMIT_CKE_LOW       = 8
 };
 
 /* Maximum latency request types, index t of VD_DDRC_MAX_LAT(p, t) */
@@ -154,6 +155,8 @@ enum vd_ddrc_req_type {
 #define VD_DDRC_STATUS_STOP_MASK               0x00000008u
 #define VD_DDRC_STATUS_CODE_SHIFT              4u
 #define VD_DDRC_STATUS_CODE_MASK               0x000000F0u
+#define VD_DDRC_STATUS_CKE_LOW_SHIFT           8u
+#define VD_DDRC_STATUS_CKE_LOW_MASK            0x00000F00u
 
 /* IRQ_STATUS and IRQ_ENABLE */
 #define VD_DDRC_IRQ_DECERR_SHIFT               0u

@@ -126,6 +126,9 @@ module tb_csr;
   logic                       player_start;
   logic                       player_busy = 1'b0;
   logic                       player_done = 1'b0;
+  logic        [NumRanks-1:0] player_up = '1;
+  logic        [NumRanks-1:0] rank_down;
+  logic        [NumRanks-1:0] hold_next;
   logic        [         6:0] player_addr = '0;
   logic        [        31:0] player_data;
 
@@ -150,11 +153,14 @@ module tb_csr;
     .maint_o       (maint),
     .maint_ack_i   (maint_ack),
     .hold_o        (hold),
+    .hold_next_o   (hold_next),
     .dram_reset_n_o(dram_reset_n),
     .dram_ready_o  (dram_ready),
     .init_start_o  (player_start),
     .init_busy_i   (player_busy),
     .init_done_i   (player_done),
+    .init_cke_up_i (player_up),
+    .rank_down_o   (rank_down),
     .init_rd_addr_i(player_addr),
     .init_rd_data_o(player_data),
     .decerr_i      (decerr),
@@ -286,6 +292,52 @@ module tb_csr;
       lp_cycles = int'(c.pwr.lp_wakeup_cycles) + 2;
       pd_exit_cycles += (lp_cycles < 4) ? 4 : lp_cycles;
     end
+  endfunction
+
+  // Refresh slot with its scrub lines, in cycles, from the interface
+  // specification's formulas with R = 4 and W_pa = 17
+  function automatic int imax(int a, int b);
+    return (a > b) ? a : b;
+  endfunction
+
+  function automatic int slot_cycles(cfg_t c, int rank);
+    timing_t t;
+    int d, q_rd, q_wr, g_2, turn, line, nck, wake;
+    t    = c.timing;
+    d    = imax(int'(t.cl) - int'(t.cwl), 0);
+    q_rd = imax(int'(t.ccd_l), 4 + int'(t.wtr_l) + int'(t.cl)) + int'(t.rtr) - 1;
+    q_wr = imax(int'(t.ccd_l), imax(int'(t.rtw) - d, 0)) + d + int'(t.rtr) - 1;
+    g_2  = imax(imax(int'(t.ccd_l), imax(int'(t.rtw) - d, 0)), int'(t.wtr_l) - int'(t.wtr_s));
+    turn = imax(q_rd, q_wr) + g_2 + d + int'(t.rtr) + 7;
+    line = 2 * 17 + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 + 6 * turn +
+        q_rd + q_wr;
+    nck = imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 4) +
+        2 * 17 + imax(int'(t.rp), 8) + imax(int'(t.rfc), 8);
+    if (c.refresh.zq_en) nck += int'(t.zqcs) + 17;
+    if (ScrubEnable && c.refresh.scrub_en) nck += int'(c.refresh.scrub_count) * line;
+    wake = (int'(t.cke) + int'(t.xp) + 3) / 4 + 8;
+    if (c.pwr.lp_en) wake += int'(c.pwr.lp_wakeup_cycles);
+    return (nck + 3) / 4 + (c.pwr.pd_en[rank] ? wake : 0);
+  endfunction
+
+  // Ranks whose CKE the init player never raised, once it is done
+  logic [NumRanks-1:0] cke_low_model = '0;
+
+  function automatic logic [NumRanks-1:0] ranks_used(cfg_t c);
+    logic [NumRanks-1:0] used;
+    bit                  soft_any;
+    used     = c.rank_hard;
+    soft_any = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (c.port[p].enable && c.port[p].hard) used[c.port[p].rank] = 1'b1;
+      if (c.port[p].enable && !c.port[p].hard) soft_any = 1;
+    end
+    if (soft_any) begin
+      for (int k = 0; k < NumRanks && k < (1 << c.soft_map.rank_bits); k++) begin
+        used[c.soft_map.rank_tbl[k]] = 1'b1;
+      end
+    end
+    return used;
   endfunction
 
   function automatic void check(bit ok, string what);
@@ -539,7 +591,7 @@ module tb_csr;
   // Reference commit checks, written from the commit rules
   // ===========================================================================
   function automatic int ref_commit_code(cfg_t c);
-    bit                  fail        [       8];
+    bit                  fail        [       9];
     bit                  soft_seen;
     int                  used        [NumPorts];
     bit   [NumBanks-1:0] banks       [NumPorts];
@@ -605,7 +657,15 @@ module tb_csr;
       end
     end
 
-    for (int code = 1; code < 8; code++) begin
+    if (c.refresh.ref_en) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (slot_cycles(c, r) > int'(c.timing.refi) / 32) fail[CommitScrubFit] = 1;
+      end
+    end
+
+    if ((ranks_used(c) & cke_low_model) != '0) fail[CommitCkeLow] = 1;
+
+    for (int code = 1; code < 9; code++) begin
       if (fail[code]) return code;
     end
     return 0;
@@ -632,14 +692,22 @@ module tb_csr;
   cfg_t          cfg_prev;
 
   // Maintenance acknowledge after a random delay
+  logic [NumRanks-1:0] hold_q;
+  logic [NumRanks-1:0] hold_next_q;
+
   always @(posedge clk or negedge rst_core_n) begin
     if (!rst_core_n) begin
       maint_ack <= '0;
+      hold_q      = '0;
+      hold_next_q = '0;
       foreach (ack_wait[r]) ack_wait[r] = 0;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
         maint_ack[r] <= 1'b0;
         check(hold[r] == maint[r].valid, $sformatf("hold_o[%0d] differs from the request", r));
+        check(!hold[r] || hold_q[r] || hold_next_q[r], $sformatf(
+              "hold_o[%0d] rose without hold_next_o", r));
+        check(!hold_next_q[r] || hold[r], $sformatf("hold_next_o[%0d] without a hold after it", r));
         if (maint[r].valid && !maint_ack[r] && !ack_hold) begin
           if (ack_wait[r] == 0) begin
             ack_wait[r] = $urandom_range(1, 6);
@@ -651,6 +719,8 @@ module tb_csr;
           end
         end
       end
+      hold_q      = hold;
+      hold_next_q = hold_next;
     end
   end
 
@@ -865,7 +935,9 @@ module tb_csr;
     changes_before = cfg_changes;
     maint_log.delete();
     for (int r = 0; r < NumRanks; r++) begin
-      if (active_model.rank_hard[r] && init_done_model) prea_ranks.push_back(rank_t'(r));
+      if (active_model.rank_hard[r] && !cke_low_model[r] && init_done_model) begin
+        prea_ranks.push_back(rank_t'(r));
+      end
     end
 
     wr(RegCtrl, 32'h1 << CtrlCommit);
@@ -883,6 +955,8 @@ module tb_csr;
     end
     code = status[7:4];
     check(code == expected, $sformatf("%s: commit code %0d, expected %0d", what, code, expected));
+    check(status[11:8] == cke_low_model, $sformatf(
+          "%s: STATUS.CKE_LOW %b, expected %b", what, status[11:8], cke_low_model));
     check(status[3] == 1'b0, $sformatf("%s: STOP still set after the commit", what));
 
     if (expected == 0) begin
@@ -940,7 +1014,7 @@ module tb_csr;
     p = $urandom_range(0, NumPorts - 1);
     q = $urandom_range(0, NumPorts - 1);
     case ($urandom_range(
-        0, 13
+        0, 14
     ))
       0: c.port[p].rank = rank_t'($urandom);
       1: c.port[p].bank_tbl[$urandom_range(0, 15)] = bank_t'($urandom);
@@ -971,6 +1045,12 @@ module tb_csr;
         c.pwr.lp_en                             = 1'($urandom);
         c.pwr.lp_wakeup_cycles                  = 8'($urandom_range(0, 12));
         c.pwr.hard_budget[$urandom_range(0, 3)] = 16'($urandom_range(125, 145));
+      end
+      13: begin
+        c.refresh.scrub_en    = 1'($urandom);
+        c.refresh.scrub_count = 4'($urandom_range(0, 3));
+        c.refresh.zq_en       = 1'($urandom);
+        c.timing.refi         = 16'($urandom_range(200, 520) * 32 + $urandom_range(0, 31));
       end
       default: begin
         c.port[p].bank_tbl = c.port[q].bank_tbl;
@@ -1284,6 +1364,44 @@ module tb_csr;
     c.port[1].bank_tbl = c.port[0].bank_tbl;
     cases.push_back(c);
     names.push_back("disabled port takes no part");
+
+    // Refresh slot against its window, with and without scrub lines
+    c                      = base_cfg();
+    c.refresh.scrub_en     = 1'b1;
+    c.refresh.scrub_count  = 4'd1;
+    c.refresh.zq_en        = 1'b1;
+    c.pwr.pd_en            = 4'b0100;
+    c.pwr.hard_budget[2]   = 16'hFFFF;
+    c.timing.refi          = 16'(32 * slot_cycles(c, 2) + 31);
+    cases.push_back(c);
+    names.push_back("refresh slot with a scrub line just fits");
+
+    c.timing.refi = 16'(32 * slot_cycles(c, 2) - 1);
+    cases.push_back(c);
+    names.push_back("refresh slot with a scrub line one cycle over");
+
+    c.pwr.pd_en = 4'b0000;
+    cases.push_back(c);
+    names.push_back("the same slot without the power-down wakeup");
+
+    c                     = base_cfg();
+    c.refresh.scrub_en    = 1'b1;
+    c.refresh.scrub_count = 4'd2;
+    cases.push_back(c);
+    names.push_back("two scrub lines at DDR4-3200");
+
+    c.refresh.scrub_en = 1'b0;
+    cases.push_back(c);
+    names.push_back("scrub count without SCRUB_EN");
+
+    c                = base_cfg();
+    c.timing.refi    = 16'(32 * slot_cycles(c, 0) - 32);
+    cases.push_back(c);
+    names.push_back("refresh slot longer than its window");
+
+    c.refresh.ref_en = 1'b0;
+    cases.push_back(c);
+    names.push_back("short window with REF_EN clear");
 
     cases.push_back(base_cfg());
     names.push_back("back to the base configuration");
@@ -1607,11 +1725,13 @@ module tb_csr;
     repeat (4) @(posedge clk);
     player_busy = 1'b0;
     player_done = 1'b0;
+    player_up   = '1;
     rst_raw_n   = 1'b1;
     wait_core_alive(20, refused);
     shadow_regs.delete();
     active_model    = '0;
     init_done_model = 0;
+    cke_low_model   = '0;
     clear_expected_counts();
   endtask
 
@@ -1708,6 +1828,47 @@ module tb_csr;
     check(player_starts == starts, "INIT_START taken together with SKIP_INIT");
     check(maint_log.size() == NumRanks && dram_ready, "skip-init did not run");
     init_done_model = 1;
+  endtask
+
+  // A rank that the init player left with CKE low: STATUS shows it, a commit
+  // that uses it is refused, and the PREA walk of a commit passes it by
+  task automatic test_cke_low();
+    cfg_t        c;
+    logic [31:0] data;
+    int          code;
+
+    core_reset_quiet();
+    program_cfg(base_cfg());
+    commit_and_check(code, "commit before a player that leaves rank 2 low");
+
+    wr(RegCtrl, 32'h1 << CtrlInitStart);
+    repeat (4) @(posedge clk);
+    player_busy <= 1'b1;
+    repeat (20) @(posedge clk);
+    player_up   <= 4'b1011;
+    player_busy <= 1'b0;
+    player_done <= 1'b1;
+    repeat (4) @(posedge clk);
+    init_done_model = 1;
+    cke_low_model   = 4'b0100;
+    rd(RegStatus, data);
+    check(data[11:8] == 4'b0100, $sformatf("STATUS.CKE_LOW %b after the player", data[11:8]));
+
+    commit_and_check(code, "commit with a hard rank whose CKE stayed low");
+    check(code == CommitCkeLow, "commit using a rank with CKE low not refused");
+
+    // Rank 2 unused: accepted, and the walk skips it in the old setting
+    c              = base_cfg();
+    c.rank_hard[2] = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (c.port[p].hard && c.port[p].rank == 2'd2) c.port[p].enable = 1'b0;
+    end
+    program_cfg(c);
+    commit_and_check(code, "commit that leaves the low rank unused");
+    check(code == 0, "commit without the low rank refused");
+    commit_and_check(code, "second commit without the low rank");
+
+    core_reset_quiet();
   endtask
 
   // Time into an access at which a reset lands, anywhere from its setup phase
@@ -1904,6 +2065,7 @@ module tb_csr;
     init_done_model = 1;
     commit_and_check(code, "commit after core resets");
     test_init_player();
+    test_cke_low();
 
     $display("tb_csr: largest APB wait %0d pclk cycles", apb_master.max_waits);
     finish_test();

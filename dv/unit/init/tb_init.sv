@@ -43,12 +43,15 @@ module tb_init;
   logic                      init_start;
   logic                      phymstr_ack;
 
+  logic       [NumRanks-1:0] cke_up_out;
+
   vd_init u_dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .start_i       (start),
     .busy_o        (busy),
     .done_o        (done),
+    .cke_up_o      (cke_up_out),
     .table_addr_o  (table_addr),
     .table_data_i  (table_data),
     .maint_o       (maint),
@@ -526,6 +529,9 @@ module tb_init;
     if (!master_expected && handoffs != 0) fail($sformatf("%s: unexpected handoff", name));
     if (in_self != '0) fail($sformatf("%s: ranks left in self-refresh", name));
     if (phymstr_ack) fail($sformatf("%s: phymstr_ack left high", name));
+    if (cke_up_out != up) begin
+      fail($sformatf("%s: cke_up_o %b, the table raised CKE on %b", name, cke_up_out, up));
+    end
 
     // Done is final until the next reset
     start <= 1'b1;

@@ -24,7 +24,9 @@ module pwr_checker
   input logic       [NumRanks-1:0] sys_hold_i,
   input logic       [NumRanks-1:0] sys_ack_i,
   input logic                      upd_open_i,
+  input logic       [NumRanks-1:0] hold_next_i,
   input logic       [NumRanks-1:0] pending_i,
+  input logic       [NumRanks-1:0] self_i,
 
   // Arbiter decisions
   input logic   [NumRanks-1:0] maint_ack_i,
@@ -44,8 +46,10 @@ module pwr_checker
   output int     drop_count_o,
   output int     exit_max_o,
   output int     exit_lp_max_o,
-  output longint low_cycles_o [NumRanks],
-  output longint self_cycles_o[NumRanks]
+  output int     own_ref_count_o,
+  output int     slot_sre_count_o,
+  output longint low_cycles_o    [NumRanks],
+  output longint self_cycles_o   [NumRanks]
 );
 
   // Longest time from work at a rank in power-down to its PDX: the unit's
@@ -82,6 +86,8 @@ module pwr_checker
   bit                     req_dfi_q;
   logic   [          3:0] wakeup_q;
   bit                     upd_q;
+  bit                     slot_ref;
+  bit                     slot_owed    [NumRanks];
   logic   [DfiCmdLag-1:0] cmd_pipe_q;
   longint                 data_end_dfi;
 
@@ -127,27 +133,31 @@ module pwr_checker
         low_cycles_o[r]  = 0;
         self_cycles_o[r] = 0;
       end
-      maint_q       = '0;
-      ref_q         = '0;
-      sys_q         = '0;
-      req_dfi_q     = 1'b0;
-      wakeup_q      = '0;
-      upd_q         = 1'b0;
-      cmd_pipe_q    = '0;
-      data_end_dfi  = Never;
-      pde_count_o   = 0;
-      sre_count_o   = 0;
-      lp_count_o    = 0;
-      drop_count_o  = 0;
-      exit_max_o    = 0;
-      exit_lp_max_o = 0;
+      maint_q          = '0;
+      ref_q            = '0;
+      sys_q            = '0;
+      req_dfi_q        = 1'b0;
+      wakeup_q         = '0;
+      upd_q            = 1'b0;
+      cmd_pipe_q       = '0;
+      data_end_dfi     = Never;
+      pde_count_o      = 0;
+      sre_count_o      = 0;
+      lp_count_o       = 0;
+      drop_count_o     = 0;
+      exit_max_o       = 0;
+      exit_lp_max_o    = 0;
+      own_ref_count_o  = 0;
+      slot_sre_count_o = 0;
+      for (int r = 0; r < NumRanks; r++) slot_owed[r] = 1'b0;
     end else begin
       timing_t t;
       cke_e    prior     [NumRanks];
       bit      exit_now  [NumRanks];
       bit      maint_here[NumRanks];
       bit      own_before[NumRanks];
-      t = cfg_i.timing;
+      t        = cfg_i.timing;
+      slot_ref = cfg_i.refresh.ref_en && (cfg_i.timing.refi / 32 != 0);
 
       for (int r = 0; r < NumRanks; r++) begin
         prior[r]      = cke[r];
@@ -155,6 +165,8 @@ module pwr_checker
         exit_now[r]   = 1'b0;
         maint_here[r] = 1'b0;
         rule(low_i[r] == (cke[r] != CkeUp), r, "low_o differs from the issued CKE commands");
+        rule(self_i[r] == (cke[r] == CkeSelf && own[r]), r,
+             "self_o differs from the unit's own self-refresh");
       end
 
       // -----------------------------------------------------------------------
@@ -208,6 +220,10 @@ module pwr_checker
             rule(nck >= last_pdx[r] + longint'(t.xp), r, "CKE low before tXP");
             rule(nck >= last_srx[r] + longint'(t.xs), r, "CKE low before tXS");
             own[r] = !ref_ack_i[r] && !sys_ack_i[r];
+            if (own[r]) begin
+              rule(!ref_hold_i[r] && !sys_hold_i[r] && !upd_open_i, r, $sformatf(
+                   "%s decided while a slot or walk holds the rank", cmd.name()));
+            end
             if (cmd == CmdPde) begin
               cke[r]      = CkeDown;
               last_pde[r] = nck;
@@ -215,8 +231,10 @@ module pwr_checker
             end else begin
               rule(open_q[r] == '0, r, "SRE with a bank open");
               rule(!own[r] || !owed[r], r, "SRE without a REF since the last self-refresh exit");
-              cke[r]      = CkeSelf;
-              last_sre[r] = nck;
+              if (own[r] && slot_owed[r]) slot_sre_count_o++;
+              slot_owed[r] = 1'b0;
+              cke[r]       = CkeSelf;
+              last_sre[r]  = nck;
               if (own[r]) begin
                 sre_count_o++;
                 rule(SelfRefresh, r, "self-refresh in a build without it");
@@ -257,7 +275,14 @@ module pwr_checker
           CmdAct:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b1;
           CmdPre:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b0;
           CmdPrea: open_q[r] = '0;
-          CmdRef:  owed[r] = 1'b0;
+          CmdRef: begin
+            if (owed[r] && slot_ref) slot_owed[r] = 1'b1;
+            owed[r] = 1'b0;
+            if (pa_issue_i.src == SrcMaint && !ref_ack_i[r] && !sys_ack_i[r]) begin
+              rule(!slot_ref, r, "the unit's own REF while refresh slots run");
+              own_ref_count_o++;
+            end
+          end
           default: ;
         endcase
       end

@@ -14,6 +14,7 @@ module pwr_ref_stub
   input  int                        gap_i,
   output maint_req_t [NumRanks-1:0] maint_o,
   output logic       [NumRanks-1:0] hold_o,
+  output logic       [NumRanks-1:0] hold_next_o,
   output logic                      upd_open_o,
   output logic                      upd_self_o,
   input  logic       [NumRanks-1:0] ack_i,
@@ -24,6 +25,7 @@ module pwr_ref_stub
 
   typedef enum int {
     StubIdle,
+    StubArm,
     StubRank,
     StubTail,
     StubUpdate
@@ -39,6 +41,8 @@ module pwr_ref_stub
   int                         wait_left;
   bit                         self_step;
   cmd_e                       upd_cmd;
+  stub_state_e                armed;
+  logic        [NumRanks-1:0] arm_mask;
 
   // Requests stay up until their ack. A rank slot may run out first, and
   // then its request is withdrawn, as the refresh unit does at a slot end.
@@ -53,11 +57,14 @@ module pwr_ref_stub
       wait_left = 0;
       self_step = 1'b0;
       upd_cmd   = CmdNop;
+      armed     = StubIdle;
+      arm_mask  = '0;
       seq.delete();
-      maint_o    <= '0;
-      hold_o     <= '0;
-      upd_open_o <= 1'b0;
-      upd_self_o <= 1'b0;
+      maint_o     <= '0;
+      hold_o      <= '0;
+      hold_next_o <= '0;
+      upd_open_o  <= 1'b0;
+      upd_self_o  <= 1'b0;
       slots_o   = 0;
       updates_o = 0;
       cut_o     = 0;
@@ -78,18 +85,26 @@ module pwr_ref_stub
             deadline = ($urandom_range(0, 7) == 0) ? $urandom_range(4, 40) :
                 $urandom_range(400, 900);
             tail = hard ? $urandom_range(0, 30) : 0;
-            mask = '0;
-            mask[rank] = 1'b1;
-            state = StubRank;
+            arm_mask = '0;
+            arm_mask[rank] = 1'b1;
+            armed = StubRank;
+            state = StubArm;
             slots_o++;
           end else if (enable_i && update_en_i && $urandom_range(0, 4 * gap_i) == 0) begin
             self_step = SelfRefresh && ($urandom_range(0, 1) == 0);
             upd_cmd   = CmdPrea;
-            mask      = self_step ? '1 : '0;
+            arm_mask  = self_step ? '1 : '0;
             wait_left = $urandom_range(20, 120);
-            state     = StubUpdate;
+            armed     = StubUpdate;
+            state     = StubArm;
             updates_o++;
           end
+        end
+
+        // The slot is announced on hold_next a cycle before its hold
+        StubArm: begin
+          mask  = arm_mask;
+          state = armed;
         end
 
         StubRank: begin
@@ -141,6 +156,7 @@ module pwr_ref_stub
         maint_o[r]       <= '0;
         maint_o[r].valid <= mask[r];
         maint_o[r].cmd   <= !mask[r] ? CmdNop : (state == StubUpdate) ? upd_cmd : seq[0];
+        hold_next_o[r]   <= (state == StubArm) && (armed == StubUpdate || r == rank);
         unique case (state)
           StubRank:   hold_o[r] <= (r == rank) && (hard || mask[r]);
           StubTail:   hold_o[r] <= (r == rank) && hard;

@@ -12,6 +12,7 @@ module pwr_sys_stub
   input  cmd_e                      cmd_i,
   output maint_req_t [NumRanks-1:0] maint_o,
   output logic       [NumRanks-1:0] hold_o,
+  output logic       [NumRanks-1:0] hold_next_o,
   input  logic       [NumRanks-1:0] ack_i,
   output logic                      busy_o
 );
@@ -20,6 +21,7 @@ module pwr_sys_stub
   cmd_e                cmd;
   int                  rank;
   bit                  asking;
+  bit                  arming;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -27,22 +29,28 @@ module pwr_sys_stub
       cmd    = CmdNop;
       rank   = 0;
       asking = 1'b0;
-      maint_o <= '0;
-      hold_o  <= '0;
-      busy_o  <= 1'b0;
+      arming = 1'b0;
+      maint_o     <= '0;
+      hold_o      <= '0;
+      hold_next_o <= '0;
+      busy_o      <= 1'b0;
     end else begin
       if (start_i && left == '0 && !asking) begin
         left = mask_i;
         cmd  = cmd_i;
       end
+      // A rank is announced on hold_next a cycle before it is asked
       if (asking && ack_i[rank]) begin
         asking     = 1'b0;
         left[rank] = 1'b0;
+      end else if (arming) begin
+        arming = 1'b0;
+        asking = 1'b1;
       end else if (!asking && left != '0) begin
         for (int r = NumRanks - 1; r >= 0; r--) begin
           if (left[r]) rank = r;
         end
-        asking = 1'b1;
+        arming = 1'b1;
       end
 
       for (int r = 0; r < NumRanks; r++) begin
@@ -50,6 +58,7 @@ module pwr_sys_stub
         maint_o[r].valid <= asking && rank == r;
         maint_o[r].cmd   <= (asking && rank == r) ? cmd : CmdNop;
         hold_o[r]        <= asking && rank == r;
+        hold_next_o[r]   <= arming && rank == r;
       end
       busy_o <= asking || left != '0 || start_i;
     end

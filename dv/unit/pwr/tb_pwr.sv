@@ -32,11 +32,13 @@ module tb_pwr;
   logic                      ready;
   maint_req_t [NumRanks-1:0] ref_maint;
   logic       [NumRanks-1:0] ref_hold;
+  logic       [NumRanks-1:0] ref_hold_next;
   logic       [NumRanks-1:0] ref_ack;
   logic                      upd_open;
   logic                      upd_self;
   maint_req_t [NumRanks-1:0] sys_maint;
   logic       [NumRanks-1:0] sys_hold;
+  logic       [NumRanks-1:0] sys_hold_next;
   logic       [NumRanks-1:0] sys_ack;
   maint_req_t [NumRanks-1:0] maint;
   logic       [NumRanks-1:0] hold;
@@ -49,6 +51,7 @@ module tb_pwr;
   logic                      lp_ack;
   logic                      lp_active;
   logic       [NumRanks-1:0] low;
+  logic       [NumRanks-1:0] self_refresh;
 
   vd_pwr u_dut (
     .clk_i           (clk),
@@ -59,6 +62,7 @@ module tb_pwr;
     .ref_hold_i      (ref_hold),
     .ref_ack_o       (ref_ack),
     .upd_open_i      (upd_open),
+    .hold_next_i     (ref_hold_next | sys_hold_next),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -72,7 +76,8 @@ module tb_pwr;
     .lp_ctrl_wakeup_o(lp_wakeup),
     .lp_ctrl_ack_i   (lp_ack),
     .lp_active_o     (lp_active),
-    .low_o           (low)
+    .low_o           (low),
+    .self_o          (self_refresh)
   );
 
   // ===========================================================================
@@ -109,6 +114,7 @@ module tb_pwr;
     .gap_i      (ref_gap),
     .maint_o    (ref_maint),
     .hold_o     (ref_hold),
+    .hold_next_o(ref_hold_next),
     .upd_open_o (upd_open),
     .upd_self_o (upd_self),
     .ack_i      (ref_ack),
@@ -118,15 +124,16 @@ module tb_pwr;
   );
 
   pwr_sys_stub u_sys (
-    .clk_i  (clk),
-    .rst_ni (rst_n),
-    .start_i(sys_start),
-    .mask_i (sys_mask),
-    .cmd_i  (sys_cmd),
-    .maint_o(sys_maint),
-    .hold_o (sys_hold),
-    .ack_i  (sys_ack),
-    .busy_o (sys_busy)
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .start_i    (sys_start),
+    .mask_i     (sys_mask),
+    .cmd_i      (sys_cmd),
+    .maint_o    (sys_maint),
+    .hold_o     (sys_hold),
+    .hold_next_o(sys_hold_next),
+    .ack_i      (sys_ack),
+    .busy_o     (sys_busy)
   );
 
   // ===========================================================================
@@ -199,41 +206,46 @@ module tb_pwr;
   // Checker
   // ===========================================================================
   int pde_count, sre_count, lp_count, drop_count, exit_max, exit_lp_max;
+  int own_ref_count, slot_sre_count;
   longint low_cycles [NumRanks];
   longint self_cycles[NumRanks];
 
   pwr_checker u_check (
-    .clk_i        (clk),
-    .rst_ni       (rst_n),
-    .cfg_i        (cfg),
-    .cycle_i      (cycle),
-    .ready_i      (ready),
-    .maint_i      (maint),
-    .hold_i       (hold),
-    .low_i        (low),
-    .ref_maint_i  (ref_maint),
-    .ref_hold_i   (ref_hold),
-    .ref_ack_i    (ref_ack),
-    .sys_maint_i  (sys_maint),
-    .sys_hold_i   (sys_hold),
-    .sys_ack_i    (sys_ack),
-    .upd_open_i   (upd_open),
-    .pending_i    (pending),
-    .maint_ack_i  (maint_ack),
-    .cas_issue_i  (cas_issue),
-    .pa_issue_i   (pa_issue),
-    .lp_req_i     (lp_req),
-    .lp_wakeup_i  (lp_wakeup),
-    .lp_ack_i     (lp_ack),
-    .lp_wake_max_i(wake_max),
-    .pde_count_o  (pde_count),
-    .sre_count_o  (sre_count),
-    .lp_count_o   (lp_count),
-    .drop_count_o (drop_count),
-    .exit_max_o   (exit_max),
-    .exit_lp_max_o(exit_lp_max),
-    .low_cycles_o (low_cycles),
-    .self_cycles_o(self_cycles)
+    .clk_i           (clk),
+    .rst_ni          (rst_n),
+    .cfg_i           (cfg),
+    .cycle_i         (cycle),
+    .ready_i         (ready),
+    .maint_i         (maint),
+    .hold_i          (hold),
+    .low_i           (low),
+    .ref_maint_i     (ref_maint),
+    .ref_hold_i      (ref_hold),
+    .ref_ack_i       (ref_ack),
+    .sys_maint_i     (sys_maint),
+    .sys_hold_i      (sys_hold),
+    .sys_ack_i       (sys_ack),
+    .upd_open_i      (upd_open),
+    .hold_next_i     (ref_hold_next | sys_hold_next),
+    .pending_i       (pending),
+    .self_i          (self_refresh),
+    .maint_ack_i     (maint_ack),
+    .cas_issue_i     (cas_issue),
+    .pa_issue_i      (pa_issue),
+    .lp_req_i        (lp_req),
+    .lp_wakeup_i     (lp_wakeup),
+    .lp_ack_i        (lp_ack),
+    .lp_wake_max_i   (wake_max),
+    .pde_count_o     (pde_count),
+    .sre_count_o     (sre_count),
+    .lp_count_o      (lp_count),
+    .drop_count_o    (drop_count),
+    .exit_max_o      (exit_max),
+    .exit_lp_max_o   (exit_lp_max),
+    .own_ref_count_o (own_ref_count),
+    .slot_sre_count_o(slot_sre_count),
+    .low_cycles_o    (low_cycles),
+    .self_cycles_o   (self_cycles)
   );
 
   always @(posedge clk) begin
@@ -348,7 +360,10 @@ module tb_pwr;
     // Random traffic, refresh, update slots and commits
     ref_on     = 1'b1;
     traffic_on = 1'b1;
+    // The last rounds run with refresh slots, which then supply the REF
+    // owed before a self-refresh entry
     for (int k = 0; k < 5; k++) begin
+      cfg.refresh.ref_en <= (k >= 3);
       set_gaps($urandom_range(20, 400), $urandom_range(20, 2000));
       run($urandom_range(8000, 16000));
       commit(random_pwr(), ($urandom_range(0, 2) == 0) ? NumRanks'($urandom) : cfg.rank_hard);
@@ -395,6 +410,9 @@ module tb_pwr;
     run(3000);
 
     if (pde_count == 0) fail("no power-down entry in the whole run");
+    if (SelfRefresh && soft_ranks != '0 && slot_sre_count == 0) begin
+      fail("no self-refresh entry after a REF of a refresh slot");
+    end
     if (!SelfRefresh && sre_count != 0) fail("self-refresh in a build without it");
     if (SelfRefresh && drop_count == 0 && soft_ranks != '0) begin
       fail("no refresh request was dropped in self-refresh");
@@ -408,6 +426,8 @@ module tb_pwr;
              ref_updates);
     $display("tb_pwr: longest power-down exit %0d cycles, %0d with the DFI wakeup", exit_max,
              exit_lp_max);
+    $display("tb_pwr: %0d REF of the unit itself, %0d entries after a slot REF", own_ref_count,
+             slot_sre_count);
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end

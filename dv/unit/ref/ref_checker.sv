@@ -20,6 +20,13 @@ module ref_checker
   input var decision_t                 decision_i,
   input     logic       [NumRanks-1:0] down_i,
   input     logic       [NumRanks-1:0] busy_i,
+  input     logic       [NumRanks-1:0] hold_next_i,
+  input     logic       [NumRanks-1:0] self_i,
+  input     logic                      lp_active_i,
+  input     logic       [NumRanks-1:0] cke_low_i,
+  input     logic       [NumRanks-1:0] scrub_start_i,
+  input     logic       [NumRanks-1:0] scrub_stop_i,
+  input     logic       [NumRanks-1:0] scrub_busy_i,
 
   // DFI handshakes
   input logic ctrlupd_req_i,
@@ -122,8 +129,18 @@ module ref_checker
   longint                                  phymstr_asked;
   bit                                      down_since_ask;
 
+  // Scrub phase of each refresh slot
+  bit                                      scrub_started  [NumRanks];
+  bit                                      scrub_done     [NumRanks];
+  longint                                  prea_at        [NumRanks];
+  logic       [         1:0][NumRanks-1:0] self_h;
+  logic       [         1:0][NumRanks-1:0] low_h;
+  logic       [NumRanks-1:0]               hold_next_q;
+  logic       [NumRanks-1:0]               scrub_busy_q;
+  logic                                    lp_active_q;
+
   // Counts for the summary and for coverage of the run
-  int hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals;
+  int hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals, scrubs, lp_delayed;
   int ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops;
   int soft_postponed, soft_pulled;
 
@@ -143,9 +160,16 @@ module ref_checker
 
     if (slot_i[r]) begin
       unique case (cmd)
-        CmdPrea: if (got_prea[r]) fail($sformatf("second PREA in a slot of rank %0d", r));
+        CmdPrea: begin
+          if (got_prea[r]) fail($sformatf("second PREA in a slot of rank %0d", r));
+          prea_at[r] = c;
+        end
         CmdRef: begin
           if (!got_prea[r] || got_ref[r]) fail($sformatf("REF of rank %0d out of order", r));
+          if (scrub_on(cfg_i) && !ref_down[r] && !scrub_done[r])
+            fail($sformatf("REF of rank %0d without its scrub phase", r));
+          if (scrub_busy_i[r] || scrub_busy_q[r])
+            fail($sformatf("REF of rank %0d decided while the scrubber is busy", r));
           refs++;
           if (!ref_hard[r]) owed[r]--;
         end
@@ -187,6 +211,7 @@ module ref_checker
     if (offset % window != 0) return;
     w = int'(offset / window);
     if (w % 2 != 0 || cfg_i.rank_hard[w/2]) return;
+    if (self_h[0][w/2] || low_h[1][w/2]) return;
     owed[w/2]++;
     if (owed_exact[w/2] && owed[w/2] > 8)
       fail($sformatf("rank %0d owes %0d refreshes", w / 2, owed[w/2]));
@@ -198,12 +223,19 @@ module ref_checker
     ref_hard[r]  = cfg_i.rank_hard[r];
     ref_down[r]  = down_i[r];
     ref_count[r]++;
-    zq_expect[r]    = cfg_i.refresh.zq_en && (ref_count[r] % zq_every() == 0);
-    got_prea[r]     = 1'b0;
-    got_ref[r]      = 1'b0;
-    got_zq[r]       = 1'b0;
-    hold_dropped[r] = 1'b0;
+    zq_expect[r]     = cfg_i.refresh.zq_en && (ref_count[r] % zq_every() == 0);
+    got_prea[r]      = 1'b0;
+    got_ref[r]       = 1'b0;
+    got_zq[r]        = 1'b0;
+    hold_dropped[r]  = 1'b0;
+    scrub_started[r] = 1'b0;
+    scrub_done[r]    = 1'b0;
+    prea_at[r]       = -10;
     if (!hold_i[r]) fail($sformatf("slot of rank %0d starts without its hold", r));
+    if (!hold_next_q[r]) fail($sformatf("slot of rank %0d starts without hold_next", r));
+    if (low_h[1][r]) fail($sformatf("slot of rank %0d whose CKE init never raised", r));
+    if (!cfg_i.rank_hard[r] && self_h[0][r])
+      fail($sformatf("slot of soft rank %0d in self-refresh", r));
 
     if (ref_hard[r]) begin
       hard_slots++;
@@ -260,8 +292,40 @@ module ref_checker
     end
   endtask
 
+  // Scrub start in the cycle after the PREA, stop in the last cycles of the
+  // slot, and busy from the cycle after the start
+  task automatic on_scrub(input longint c);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (scrub_start_i[r]) begin
+        if (!scrub_on(cfg_i)) fail($sformatf("scrub start on rank %0d without scrubbing", r));
+        if (!slot_i[r] || prea_at[r] != c - 1 || scrub_started[r])
+          fail($sformatf("scrub start of rank %0d not in the cycle after its PREA", r));
+        scrub_started[r] = 1'b1;
+        scrubs++;
+      end
+      if (scrub_started[r] && !scrub_done[r] && slot_i[r]) begin
+        bit late;
+        late = (c >= ref_start[r] + slot_len[r] - longint'(stop_cycles(cfg_i)));
+        if (scrub_stop_i[r] != late) begin
+          fail($sformatf(
+               "scrub stop of rank %0d is %0d, %0d cycles into a slot of %0d",
+               r,
+               scrub_stop_i[r],
+               c - ref_start[r],
+               slot_len[r]
+               ));
+        end
+        if (!scrub_start_i[r] && !scrub_busy_i[r]) scrub_done[r] = 1'b1;
+      end
+      if (!cfg_i.rank_hard[r] && slot_i[r] && scrub_started[r] && !scrub_done[r] && !hold_i[r])
+        fail($sformatf("soft rank %0d released during its scrub phase", r));
+    end
+  endtask
+
   task automatic on_upd_start(input longint c);
-    upd_open      = 1'b1;
+    upd_open = 1'b1;
+    if (!hold_next_q[0]) fail("update slot starts without hold_next");
+    if (lp_active_i) lp_delayed++;
     upd_start     = c;
     upd_down      = (down_i != '0);
     upd_sr        = 1'b0;
@@ -320,6 +384,7 @@ module ref_checker
     for (int g = 0; g < 3; g++) begin
       if (grant[g] && !grant_q[g]) begin
         int data;
+        if (lp_active_q) fail("update handshake while the DFI low-power handshake runs");
         data = imax(
             int'(cfg_i.dfi.tphy_wrlat) + int'(cfg_i.dfi.tphy_wrdata),
             int'(cfg_i.dfi.trddata_en) + int'(cfg_i.dfi.tphy_rdlat)
@@ -446,6 +511,12 @@ module ref_checker
         withdraw_at[r] = -10;
       end
       {hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals}              = '0;
+      {scrubs, lp_delayed}                                                     = '0;
+      self_h                                                                   = '0;
+      low_h                                                                    = '0;
+      hold_next_q                                                              = '0;
+      scrub_busy_q                                                             = '0;
+      lp_active_q                                                              = 1'b0;
       {ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops} = '0;
       {soft_postponed, soft_pulled}                                            = '0;
     end else begin
@@ -456,6 +527,10 @@ module ref_checker
       for (int r = 0; r < NumRanks; r++) begin
         if (down_i[r]) owed_exact[r] = 1'b0;
         if (ref_open[r] && down_i[r]) ref_down[r] = 1'b1;
+        if (low_h[1][r]) begin
+          owed[r]      = 0;
+          hard_seen[r] = 1'b0;
+        end
       end
       if (upd_open && down_i != '0) upd_down = 1'b1;
       if (phyupd_req_i && !phyupd_req_h[0]) phyupd_asked = c;
@@ -515,7 +590,14 @@ module ref_checker
 
       on_requests(c);
       if (decision_i.valid) on_decision(c);
+      on_scrub(c);
       on_grants(c);
+
+      // hold_next announces exactly the slots that start in the next cycle
+      for (int r = 0; r < NumRanks; r++) begin
+        if (hold_next_q[r] && !((slot_i[r] && !slot_q[r]) || (slot_i[Upd] && !slot_q[Upd])))
+          fail($sformatf("hold_next of rank %0d without a slot start", r));
+      end
 
       grant_q       = {phymstr_ack_i, phyupd_ack_i, ctrlupd_req_i};
       ctrlupd_ack_h = {ctrlupd_ack_h[0], ctrlupd_ack_i};
@@ -523,6 +605,11 @@ module ref_checker
       phymstr_req_h = {phymstr_req_h[0], phymstr_req_i};
       phymstr_sel_h = {phymstr_sel_h[0], phymstr_sel_i};
       busy_h        = {busy_h[0], busy_i};
+      self_h        = {self_h[0], self_i};
+      low_h         = {low_h[0], cke_low_i};
+      hold_next_q   = hold_next_i;
+      scrub_busy_q  = scrub_busy_i;
+      lp_active_q   = lp_active_i;
       slot_q        = slot_i;
       hold_q        = hold_i;
       maint_q       = maint_i;
@@ -549,6 +636,8 @@ module ref_checker
         "tb_ref: update slots %0d, ctrlupd %0d, phyupd %0d, phymstr %0d (%0d self-refresh), cut %0d, withdrawn %0d",
         upd_slots, ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops,
         withdrawals);
+    $display("tb_ref: scrub phases %0d, update slots opened in DFI low power %0d", scrubs,
+             lp_delayed);
   endfunction
 
 endmodule

@@ -48,12 +48,55 @@ package ref_tb_pkg;
     return 8 * window_cycles(c);
   endfunction
 
-  function automatic int slot_nck(input cfg_t c);
+  // CAS turns of the bound, with R = NumRanks
+  function automatic int bound_d(input timing_t t);
+    return imax(int'(t.cl) - int'(t.cwl), 0);
+  endfunction
+
+  function automatic int turn_rd(input timing_t t);
+    return imax(int'(t.ccd_l), 4 + int'(t.wtr_l) + int'(t.cl)) + int'(t.rtr) - 1;
+  endfunction
+
+  function automatic int turn_wr(input timing_t t);
+    return imax(int'(t.ccd_l), imax(int'(t.rtw) - bound_d(t), 0)) + bound_d(t) + int'(t.rtr) - 1;
+  endfunction
+
+  // One scrub line, T_line
+  function automatic int line_nck(input timing_t t);
+    int g_2, turn;
+    g_2 =
+        imax(imax(int'(t.ccd_l), imax(int'(t.rtw) - bound_d(t), 0)), int'(t.wtr_l) - int'(t.wtr_s));
+    turn = imax(turn_rd(t), turn_wr(t)) + g_2 + bound_d(t) + int'(t.rtr) + 7;
+    return 2 * PaWait + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 +
+        2 * (NumRanks - 1) * turn + turn_rd(
+        t
+    ) + turn_wr(
+        t
+    );
+  endfunction
+
+  function automatic bit scrub_on(input cfg_t c);
+    return ScrubEnable && c.refresh.scrub_en && c.refresh.scrub_count != 0;
+  endfunction
+
+  // REF, tRFC and ZQCS after the last scrub line
+  function automatic int tail_nck(input cfg_t c);
     int nck;
-    nck = close_nck(c.timing) + 2 * PaWait + imax(int'(c.timing.rp), 8) +
-        imax(int'(c.timing.rfc), 8);
+    nck = PaWait + imax(int'(c.timing.rfc), 8);
     if (c.refresh.zq_en) nck += int'(c.timing.zqcs) + PaWait;
     return nck;
+  endfunction
+
+  function automatic int slot_nck(input cfg_t c);
+    int nck;
+    nck = close_nck(c.timing) + PaWait + imax(int'(c.timing.rp), 8) + tail_nck(c);
+    if (scrub_on(c)) nck += int'(c.refresh.scrub_count) * line_nck(c.timing);
+    return nck;
+  endfunction
+
+  // Cycles at the end of a slot in which no scrub line may start
+  function automatic int stop_cycles(input cfg_t c);
+    return ceil4(line_nck(c.timing) + tail_nck(c)) + 4;
   endfunction
 
   // Power-down exit of the latency bound, in cycles

@@ -32,7 +32,14 @@ module tb_ref;
   maint_req_t [NumRanks-1:0] maint;
   logic       [NumRanks-1:0] maint_ack;
   logic       [NumRanks-1:0] hold;
+  logic       [NumRanks-1:0] hold_next;
   logic       [NumRanks-1:0] soft_busy;
+  logic       [NumRanks-1:0] self_refresh;
+  logic                      lp_active;
+  logic       [NumRanks-1:0] cke_low;
+  logic       [NumRanks-1:0] scrub_start;
+  logic       [NumRanks-1:0] scrub_stop;
+  logic       [NumRanks-1:0] scrub_busy;
   dfi_in_t                   dfi_in;
   logic                      ctrlupd_req;
   logic                      phyupd_ack;
@@ -47,7 +54,14 @@ module tb_ref;
     .maint_o      (maint),
     .maint_ack_i  (maint_ack),
     .hold_o       (hold),
+    .hold_next_o  (hold_next),
     .soft_busy_i  (soft_busy),
+    .self_i       (self_refresh),
+    .lp_active_i  (lp_active),
+    .rank_down_i  (cke_low),
+    .scrub_start_o(scrub_start),
+    .scrub_stop_o (scrub_stop),
+    .scrub_busy_i (scrub_busy),
     .dfi_i        (dfi_in),
     .ctrlupd_req_o(ctrlupd_req),
     .phyupd_ack_o (phyupd_ack),
@@ -109,6 +123,13 @@ module tb_ref;
     .decision_i   (decision),
     .down_i       (down),
     .busy_i       (soft_busy),
+    .hold_next_i  (hold_next),
+    .self_i       (self_refresh),
+    .lp_active_i  (lp_active),
+    .cke_low_i    (cke_low),
+    .scrub_start_i(scrub_start),
+    .scrub_stop_i (scrub_stop),
+    .scrub_busy_i (scrub_busy),
     .ctrlupd_req_i(ctrlupd_req),
     .ctrlupd_ack_i(dfi_in.ctrlupd_ack),
     .phyupd_req_i (dfi_in.phyupd_req),
@@ -117,6 +138,65 @@ module tb_ref;
     .phymstr_sel_i(dfi_in.phymstr_state_sel),
     .phymstr_ack_i(phymstr_ack)
   );
+
+  // ===========================================================================
+  // DFI low-power handshake
+  // ===========================================================================
+  // It starts only outside an update slot, and an opening slot ends it after
+  // a short wakeup.
+  int lp_left;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lp_active <= 1'b0;
+      lp_left = 0;
+    end else if (lp_active) begin
+      if (slot[NumRanks] && lp_left > 12) lp_left = $urandom_range(1, 12);
+      lp_left--;
+      if (lp_left <= 0) lp_active <= 1'b0;
+    end else if (cfg.pwr.lp_en && !slot[NumRanks] && $urandom_range(99) == 0) begin
+      lp_active <= 1'b1;
+      lp_left = $urandom_range(1, 2 * window_cycles(cfg));
+    end
+  end
+
+  // ===========================================================================
+  // Patrol scrubber
+  // ===========================================================================
+  // Lines of random length, each at most T_line. A new line starts only
+  // while the stop level is low and the programmed count is not reached.
+  int scrub_left    [NumRanks];
+  int scrub_lines   [NumRanks];
+  int scrub_windows;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_busy <= '0;
+      scrub_windows = 0;
+      for (int r = 0; r < NumRanks; r++) begin
+        scrub_left[r]  = 0;
+        scrub_lines[r] = 0;
+      end
+    end else begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (scrub_start[r]) begin
+          scrub_busy[r] <= 1'b1;
+          scrub_lines[r] = 1;
+          scrub_left[r]  = $urandom_range(4, imax(4, line_nck(cfg.timing) / 4));
+          scrub_windows++;
+        end else if (scrub_busy[r]) begin
+          if (scrub_left[r] > 0) begin
+            scrub_left[r]--;
+          end else if (!scrub_stop[r] && scrub_lines[r] < int'(cfg.refresh.scrub_count)) begin
+            scrub_lines[r]++;
+            scrub_left[r] = $urandom_range(4, imax(4, line_nck(cfg.timing) / 4));
+          end else begin
+            scrub_busy[r] <= 1'b0;
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
@@ -149,6 +229,12 @@ module tb_ref;
     t.ckesr = 8'($urandom_range(4, 10));
     t.cke = 8'($urandom_range(3, 8));
     t.xp = 8'($urandom_range(4, 10));
+    t.rcd = 8'($urandom_range(8, 22));
+    t.ccd_l = 8'($urandom_range(5, 8));
+    t.wtr_s = 8'($urandom_range(2, 4));
+    t.wtr_l = 8'($urandom_range(4, 12));
+    t.rtw = 8'(imax(int'(t.cl) - int'(t.cwl), 0) + 6);
+    t.rtr = 8'($urandom_range(1, 3));
     c.timing = t;
 
     c.dfi.tphy_wrlat = 6'(int'(t.cwl) - 2);
@@ -163,6 +249,8 @@ module tb_ref;
     c.pwr.pd_en = NumRanks'($urandom);
     c.pwr.lp_en = 1'($urandom_range(1));
     c.pwr.lp_wakeup_cycles = 8'($urandom_range(0, 20));
+    c.refresh.scrub_en = ($urandom_range(3) != 0);
+    c.refresh.scrub_count = 4'($urandom_range(0, 2));
 
     close = close_nck(t);
     update_min = drain_cycles(c) + ceil4(close + PaWait) + ceil4(imax(t.rp, 8) + PaWait) + 16 + 24 +
@@ -242,23 +330,27 @@ module tb_ref;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    cfg         = random_cfg();
-    frame       = frame_cycles(cfg);
-    rst_n       = 1'b0;
-    down        = '0;
-    busy_mode   = BusyNone;
-    sre_refused = 1'b0;
-    late_pct    = 40;
-    update_on   = 1'b1;
-    master_on   = 1'b1;
-    gap_max     = 2 * frame;
-    timeout     = SelfRefresh ? 12 * frame : 3 * frame;
+    cfg          = random_cfg();
+    frame        = frame_cycles(cfg);
+    rst_n        = 1'b0;
+    down         = '0;
+    self_refresh = '0;
+    cke_low      = '0;
+    busy_mode    = BusyNone;
+    sre_refused  = 1'b0;
+    late_pct     = 40;
+    update_on    = 1'b1;
+    master_on    = 1'b1;
+    gap_max      = 2 * frame;
+    timeout      = SelfRefresh ? 12 * frame : 3 * frame;
 
     $display(
         "tb_ref: seed %0d, hard ranks %b, ZQ %0d every %0d, window %0d, slot %0d, update %0d, drain %0d",
         seed, cfg.rank_hard, cfg.refresh.zq_en, cfg.refresh.zq_interval, window_cycles(cfg),
         slot_cycles(cfg, 0), update_cycles(cfg), drain_cycles(cfg));
     $display("tb_ref: power-down ranks %b, wake %0d cycles", cfg.pwr.pd_en, wake_cycles(cfg));
+    $display("tb_ref: scrub %0d lines of %0d nCK, stop %0d cycles before the slot end", scrub_on(
+             cfg) ? cfg.refresh.scrub_count : 0, line_nck(cfg.timing), stop_cycles(cfg));
     $display("tb_ref: tRAS %0d tRTP %0d CWL %0d tWR %0d tRP %0d tRFC %0d tZQCS %0d tXS %0d",
              cfg.timing.ras, cfg.timing.rtp, cfg.timing.cwl, cfg.timing.wr, cfg.timing.rp,
              cfg.timing.rfc, cfg.timing.zqcs, cfg.timing.xs);
@@ -310,6 +402,25 @@ module tb_ref;
     down = '0;
     run_frames(6);
 
+    // Soft ranks in self-refresh: their credit stands still and they take
+    // no slot. The settings change only between frames of the checker.
+    busy_mode = BusyNone;
+    for (int k = 0; k < 4; k++) begin
+      self_refresh = NumRanks'($urandom) & ~cfg.rank_hard;
+      run_frames(3);
+    end
+    self_refresh = '0;
+    run_frames(2);
+
+    // A rank whose CKE init never raised takes no refresh
+    for (int k = 0; k < 2; k++) begin
+      cke_low                             = '0;
+      cke_low[$urandom_range(NumRanks-1)] = 1'b1;
+      run_frames(3);
+    end
+    cke_low = '0;
+    run_frames(2);
+
     // Drain the PHY and finish
     update_on = 1'b0;
     master_on = 1'b0;
@@ -337,6 +448,9 @@ module tb_ref;
     end
     if (cfg.refresh.zq_en && u_check.zqs == 0) fail("no ZQCS");
     if (SelfRefresh && !sre_refused) fail("no self-refresh entry to refuse");
+    if (scrub_on(cfg) && scrub_windows == 0) fail("no scrub phase");
+    if (!scrub_on(cfg) && scrub_windows != 0) fail("scrub phase without scrubbing enabled");
+    if (u_check.lp_delayed == 0 && cfg.pwr.lp_en) fail("no update grant delayed by DFI low power");
 
     if (ref_fail_pkg::failures != 0) begin
       $display("tb_ref: %0d design assertions failed", ref_fail_pkg::failures);
