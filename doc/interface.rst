@@ -2105,7 +2105,7 @@ before tXSDLL, and no other command before tXS. Hard ranks enter
 self-refresh only for a PHY master request (section 14.3).
 
 The CKE-low residency of target 3 (section 13) is meant to be reached with
-the soft rank set to PD_EN = 1 and PD_IDLE = 8, so that CKE is high only
+the soft rank set to PD_EN = 1 and PD_IDLE = 0, so that CKE is high only
 around the rank's own bursts, and SR_EN = 1 with SR_IDLE = 4096, so that
 self-refresh and its tXSDLL exit are kept for long idle periods. LP_EN does
 not change the residency.

@@ -201,10 +201,12 @@ module vd_pwr_rank
   // Holds and acknowledges
   // ===========================================================================
   // The hold reaches the arbiter's decision, so it comes from state alone. It
-  // drops a cycle after a wake that meets an entry not yet issued.
+  // drops a cycle after a wake that meets an entry not yet issued. A rank
+  // with CKE low is held whoever lowered it, which also keeps normal commands
+  // from a rank that init never woke.
   logic own_hold;
 
-  assign own_hold  = ready_i && (own_low || (power_q == PowerUp && target_q != TargetUp));
+  assign own_hold  = ready_i && (low_o || (power_q == PowerUp && target_q != TargetUp));
   assign hold_o    = own_hold || ref_hold_i || sys_hold_i;
   assign ref_ack_o = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
   assign sys_ack_o = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
@@ -315,7 +317,7 @@ module vd_pwr_rank
   `VD_ASSERT(a_one_ack, !(ref_ack_o && sys_ack_o), clk_i, rst_ni)
   `VD_ASSERT(a_drop_in_self, drop_ref_q || drop_sys_q |-> $past(power_q == PowerSelf && own_q),
              clk_i, rst_ni)
-  `VD_ASSERT(a_hold_while_low, ready_i && own_low |-> hold_o, clk_i, rst_ni)
+  `VD_ASSERT(a_hold_while_low, ready_i && low_o |-> hold_o, clk_i, rst_ni)
   `VD_ASSERT(a_own_only_low, own_q |-> power_q != PowerUp, clk_i, rst_ni)
   `VD_ASSERT(a_own_exit_when_low, own_shown && exit_shown |-> power_q != PowerUp, clk_i, rst_ni)
   `VD_ASSERT(a_command_when_up, maint_o.valid && !exit_shown && !foreign |-> power_q == PowerUp,

@@ -175,10 +175,11 @@ module tb_pwr;
   // ===========================================================================
   // Work per rank
   // ===========================================================================
-  int work       [NumRanks];
-  int work_gap   [NumRanks];
-  bit traffic_on;
-  int served     [NumRanks];
+  int     work       [NumRanks];
+  longint busy_cycles[NumRanks];
+  int     work_gap   [NumRanks];
+  bit     traffic_on;
+  int     served     [NumRanks];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -198,6 +199,7 @@ module tb_pwr;
           work[r] += $urandom_range(1, 12);
         end
         pending[r] <= (work[r] > 0);
+        if (pending[r]) busy_cycles[r]++;
       end
     end
   end
@@ -390,17 +392,22 @@ module tb_pwr;
       end
     end
 
-    // Soft ranks busy a tenth of the time, CKE-low residency per rank
+    // Soft ranks busy a tenth of the time with the settings the specification
+    // gives for target 3, CKE-low residency per rank
+    quiet.pd_idle = 16'd0;
+    quiet.sr_idle = 20'd4096;
+    commit(quiet, cfg.rank_hard);
     traffic_on = 1'b1;
-    set_gaps(0, 600);
+    set_gaps(0, 180);
     foreach (low_before[r]) low_before[r] = low_cycles[r];
+    foreach (busy_cycles[r]) busy_cycles[r] = 0;
     phase_start = cycle;
     run(40000);
     for (int r = 0; r < NumRanks; r++) begin
       if (soft_ranks[r]) begin
-        $display("tb_pwr: soft rank %0d CKE low %0.1f%% of %0d cycles, %0d lines", r,
+        $display("tb_pwr: soft rank %0d CKE low %0.1f%%, work pending %0.1f%% of %0d cycles", r,
                  100.0 * real'(low_cycles[r] - low_before[r]) / real'(cycle - phase_start),
-                 cycle - phase_start, served[r]);
+                 100.0 * real'(busy_cycles[r]) / real'(cycle - phase_start), cycle - phase_start);
       end
     end
 
