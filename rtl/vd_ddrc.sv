@@ -61,6 +61,7 @@ module vd_ddrc
   logic                          drained;
   maint_req_t [NumRanks-1:0]     csr_maint;
   logic [NumRanks-1:0]           csr_hold;
+  logic [NumRanks-1:0]           csr_hold_next;
   logic [NumRanks-1:0]           csr_ack;
   logic [NumRanks-1:0]           maint_ack;
   logic                          dram_reset_n;
@@ -69,6 +70,8 @@ module vd_ddrc
   logic                          init_start;
   logic                          init_busy;
   logic                          init_done;
+  logic [NumRanks-1:0]           init_cke_up;
+  logic [NumRanks-1:0]           rank_down;
   logic [$clog2(2 * vd_reg_pkg::InitEntries)-1:0] init_rd_addr;
   logic [31:0]                   init_rd_data;
   decerr_log_t [NumPorts-1:0]    decerr_log;
@@ -99,11 +102,14 @@ module vd_ddrc
     .maint_o       (csr_maint),
     .maint_ack_i   (csr_ack),
     .hold_o        (csr_hold),
+    .hold_next_o   (csr_hold_next),
     .dram_reset_n_o(csr_reset_n),
     .dram_ready_o  (dram_ready),
     .init_start_o  (init_start),
     .init_busy_i   (init_busy),
     .init_done_i   (init_done),
+    .init_cke_up_i (init_cke_up),
+    .rank_down_o   (rank_down),
     .init_rd_addr_i(init_rd_addr),
     .init_rd_data_o(init_rd_data),
     .decerr_i      (decerr_log),
@@ -244,15 +250,7 @@ module vd_ddrc
   cand_t [NumRanks-1:0][1:0]     soft_pa;
   logic [NumRanks-1:0]           scrub_start;
   logic [NumRanks-1:0]           scrub_stop;
-  /* verilator lint_off UNUSEDSIGNAL */
-  // Read by the refresh slot once it takes the scrub ports
   logic [NumRanks-1:0]           scrub_busy;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  // The refresh slot has no scrub start or stop yet, so the scrubber stays
-  // idle and its candidates stay empty.
-  assign scrub_start = '0;
-  assign scrub_stop  = '0;
 
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
@@ -289,6 +287,7 @@ module vd_ddrc
     .start_i       (init_start),
     .busy_o        (init_busy),
     .done_o        (init_done),
+    .cke_up_o      (init_cke_up),
     .table_addr_o  (init_rd_addr),
     .table_data_i  (init_rd_data),
     .maint_o       (init_maint),
@@ -330,7 +329,9 @@ module vd_ddrc
   logic                          ref_ctrlupd_req;
   logic                          ref_phyupd_ack;
   logic                          ref_phymstr_ack;
-
+  logic [NumRanks-1:0]           ref_hold_next;
+  logic [NumRanks-1:0]           rank_self;
+  logic                          lp_active;
   always_comb begin
     ref_cfg = cfg;
     if (!dram_ready) begin
@@ -346,7 +347,14 @@ module vd_ddrc
     .maint_o      (ref_maint),
     .maint_ack_i  (ref_ack),
     .hold_o       (ref_hold),
+    .hold_next_o  (ref_hold_next),
     .soft_busy_i  (soft_busy),
+    .self_i       (rank_self),
+    .lp_active_i  (lp_active),
+    .rank_down_i  (rank_down),
+    .scrub_start_o(scrub_start),
+    .scrub_stop_o (scrub_stop),
+    .scrub_busy_i (scrub_busy),
     .dfi_i        (dfi_i),
     .ctrlupd_req_o(ref_ctrlupd_req),
     .phyupd_ack_o (ref_phyupd_ack),
@@ -364,10 +372,9 @@ module vd_ddrc
   // Power state for observation only, nothing in the core acts on it
   /* verilator lint_off UNUSEDSIGNAL */
   logic [NumRanks-1:0]           rank_low;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                          lp_req;
   logic [3:0]                    lp_wakeup;
-  logic                          lp_active;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // Work of a rank: a line at a port's map, a request in the hard front end
   // or an entry in the pool
@@ -389,6 +396,7 @@ module vd_ddrc
     .ref_hold_i      (ref_hold),
     .ref_ack_o       (ref_ack),
     .upd_open_i      (ref_slot[NumRanks]),
+    .hold_next_i     (ref_hold_next | csr_hold_next),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -402,7 +410,8 @@ module vd_ddrc
     .lp_ctrl_wakeup_o(lp_wakeup),
     .lp_ctrl_ack_i   (dfi_i.lp_ctrl_ack),
     .lp_active_o     (lp_active),
-    .low_o           (rank_low)
+    .low_o           (rank_low),
+    .self_o          (rank_self)
   );
 
   vd_arb u_arb (
