@@ -26,10 +26,6 @@ The table lists the tests that fail on the current design.
        With some random starts the rank in turn waits on its own
        write-to-read time while no other rank has a CAS ready, and the bus
        idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
-   * - ``ecc_single_double`` seed 1
-     - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
-       The arbiter does not carry the row in its CAS decision, and the data
-       path logs the row from it.
    * - ``pd_slot`` seed 1, full build
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
