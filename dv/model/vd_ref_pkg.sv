@@ -920,6 +920,7 @@ package vd_ref_pkg;
     bit groups;
     bit roles;
     bit timing;
+    bit scrub_fit;
     bit budget;
 
     overlap = 1'b0;
@@ -968,6 +969,14 @@ package vd_ref_pkg;
         || (int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) < 8)
         || (int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) > 37);
 
+    // Every refresh slot, scrub lines included, fits its window
+    scrub_fit = 1'b0;
+    if (cfg.refresh.ref_en) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (refresh_slot_need(cfg, r) > frame_window(cfg)) scrub_fit = 1'b1;
+      end
+    end
+
     budget = 1'b0;
     for (int r = 0; r < NumRanks; r++) begin
       if (!cfg.rank_hard[r] || !cfg.pwr.pd_en[r]) continue;
@@ -980,24 +989,10 @@ package vd_ref_pkg;
     if (groups) return CommitBankGroups;
     if (roles) return CommitRoleMismatch;
     if (timing) return CommitTimingRel;
+    if (scrub_fit) return CommitScrubFit;
     if (budget) return CommitPdBudget;
     return CommitOk;
   endfunction
-
-  // ===========================================================================
-  // Scrubber
-  // ===========================================================================
-
-  // ACT, PRE, RD and WR of a rank at the DFI, with bank, row and line column
-  typedef struct {
-    longint unsigned cycle;
-    int              phase;
-    cmd_e            kind;
-    logic [3:0]      bank;
-    row_t            row;
-    lcol_t           col;
-    bit              scrub;
-  } dram_access_t;
 
   // ===========================================================================
   // Timing sets
@@ -1197,16 +1192,19 @@ package vd_ref_pkg;
         (cfg.pwr.lp_en ? int'(cfg.pwr.lp_wakeup_cycles) : 0);
   endfunction
 
-  // Refresh slot length T_slot(r)
-  function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+  // Refresh slot length before it is cut to the window, scrub lines included
+  function automatic int refresh_slot_need(cfg_t cfg, int unsigned rank);
     timing_t t;
     int      nck;
-    int      slot;
     t = cfg.timing;
     nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 8) + max2(t.rfc, 8) +
-        (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0);
-    slot = ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
-    return min2(slot, frame_window(cfg));
+        (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0) + scrub_slot_nck(cfg);
+    return ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
+  endfunction
+
+  // Refresh slot length T_slot(r)
+  function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+    return min2(refresh_slot_need(cfg, rank), frame_window(cfg));
   endfunction
 
   // Drain before the first grant of an update slot, D_upd
@@ -1395,5 +1393,37 @@ package vd_ref_pkg;
       print_bound_terms(cfg, cfg.port[p].rank);
     end
   endfunction
+
+  // ===========================================================================
+  // Scrubber
+  // ===========================================================================
+
+  // Scrub time of one line in a refresh slot, T_line in nCK: an ACT, a read,
+  // a rewrite and a PRE with the CAS waits of a single requestor
+  function automatic int scrub_line_time(cfg_t cfg);
+    bound_terms_t b;
+    timing_t      t;
+    t = cfg.timing;
+    b = bound_terms(cfg, 0);
+    return 2 * b.w_pa + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 +
+        2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr;
+  endfunction
+
+  // Scrub lines of a refresh slot, nCK
+  function automatic int scrub_slot_nck(cfg_t cfg);
+    if (!ScrubEnable || !cfg.refresh.scrub_en) return 0;
+    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg);
+  endfunction
+
+  // ACT, PRE, RD and WR of a rank at the DFI, with bank, row and line column
+  typedef struct {
+    longint unsigned cycle;
+    int              phase;
+    cmd_e            kind;
+    logic [3:0]      bank;
+    row_t            row;
+    lcol_t           col;
+    bit              scrub;
+  } dram_access_t;
 
 endpackage
