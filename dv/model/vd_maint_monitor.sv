@@ -121,6 +121,7 @@ module vd_maint_monitor
   longint unsigned scrub_events                                           [NumRanks] [NumKinds] [$];
   row_t            bank_row                                               [NumRanks] [NumBanks];
   bit              in_scrub                                               [NumRanks];
+  longint unsigned walk                                                   [NumRanks];
   int              phase_index                                            [NumRanks];
   scrub_phase_t    scrub_phases                                           [       $];
 
@@ -145,6 +146,7 @@ module vd_maint_monitor
       accesses[r].delete();
       in_scrub[r]    = 1'b0;
       phase_index[r] = -1;
+      walk[r]        = 0;
       for (int b = 0; b < NumBanks; b++) bank_open[r][b] = 1'b0;
     end
     grants.delete();
@@ -331,10 +333,30 @@ module vd_maint_monitor
   endfunction
 
   // Every line is an ACT, a RD, at most one WR of the line just read, and a
-  // PRE of the bank, all inside the phase
+  // PRE of the bank, all inside the phase and at the rank's walk position
   function automatic void scrub_access(int rank, dram_access_t a);
-    int k;
-    k = phase_index[rank];
+    int        k;
+    dram_loc_t want;
+    k    = phase_index[rank];
+    want = scrub_walk_line(rank, walk[rank]);
+    if (a.bank != {want.bg, want.ba} || (a.kind != CmdPre && a.row != want.row)
+        || (a.kind inside {CmdRd, CmdWr} && a.col != want.col)) begin
+      fail($sformatf(
+           "scrub %s of rank %0d to bank %0h row %0d column %0d, walk line %0d is bank %0h row %0d column %0d",
+           a.kind.name(),
+           rank,
+           a.bank,
+           a.row,
+           a.col,
+           walk[rank],
+           {
+             want.bg, want.ba
+           },
+           want.row,
+           want.col
+           ));
+    end
+    if (a.kind == CmdPre) walk[rank]++;
     if (k < 0) return;
     case (a.kind)
       CmdAct: scrub_phases[k].lines++;
@@ -1261,8 +1283,8 @@ module vd_maint_monitor
     end
   endfunction
 
-  // A slot reads SCRUB_COUNT lines, one ACT and one RD each, and a PHY
-  // master or a self-refresh entry none
+  // A slot reads SCRUB_COUNT lines, one ACT and one RD each, and the PREA of
+  // a PHY master or a self-refresh entry is followed by none
   function automatic void check_scrub_phases();
     foreach (scrub_phases[i]) begin
       scrub_phase_t ph;
@@ -1271,7 +1293,10 @@ module vd_maint_monitor
       if (ph.close == 0) continue;
       want = ph.count;
       if (ph.close_kind != CmdRef || entry_ref(ph.rank, 4 * ph.close)) want = 0;
-      if (ph.reads != want || ph.lines != ph.reads) begin
+
+      // A soft rank's slot can reach its stop point early, a hard rank's is
+      // sized for every line
+      if ((cfg.rank_hard[ph.rank] ? ph.reads != want : ph.reads > want) || ph.lines != ph.reads) begin
         fail($sformatf(
              "rank %0d: %0d scrub reads and %0d ACT from the PREA in cycle %0d to the %s in cycle %0d, expected %0d",
              ph.rank,

@@ -1398,21 +1398,38 @@ package vd_ref_pkg;
   // Scrubber
   // ===========================================================================
 
-  // Scrub time of one line in a refresh slot, T_line in nCK: an ACT, a read,
-  // a rewrite and a PRE with the CAS waits of a single requestor
+  // Scrub time of one line in a refresh slot, T_line in nCK, from the
+  // decision of the command before the line to the line's PRE, with rewrite
   function automatic int scrub_line_time(cfg_t cfg);
     bound_terms_t b;
     timing_t      t;
     t = cfg.timing;
     b = bound_terms(cfg, 0);
-    return 2 * b.w_pa + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 +
-        2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr;
+    return max2(t.rp, 12) + max2(t.rcd, 8) + int'(t.cl) + int'(t.wr) + 4 * b.t_rmw + 2 * b.w_pa +
+        2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr + 10;
   endfunction
 
   // Scrub lines of a refresh slot, nCK
   function automatic int scrub_slot_nck(cfg_t cfg);
     if (!ScrubEnable || !cfg.refresh.scrub_en) return 0;
     return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg);
+  endfunction
+
+  // Walk position of a rank, a line index that counts bank group, bank, line
+  // column and row from the low bits up
+  localparam int ScrubIndexWidth = 2 + 2 + LineColWidth + RowWidth;
+
+  function automatic dram_loc_t scrub_walk_line(int unsigned rank, longint unsigned index);
+    dram_loc_t                       loc;
+    logic      [ScrubIndexWidth-1:0] i;
+    i         = ScrubIndexWidth'(index);
+    loc.valid = 1'b1;
+    loc.rank  = rank_t'(rank);
+    loc.bg    = i[1:0];
+    loc.ba    = i[3:2];
+    loc.col   = i[4+:LineColWidth];
+    loc.row   = i[4+LineColWidth+:RowWidth];
+    return loc;
   endfunction
 
   // ACT, PRE, RD and WR of a rank at the DFI, with bank, row and line column
