@@ -42,17 +42,6 @@ module vd_maint_monitor
     longint unsigned fall;
   } span_t;
 
-  // From the PREA of a slot to its REF, or to the grant of a PHY master
-  typedef struct {
-    int              rank;
-    longint unsigned open;
-    longint unsigned close;
-    cmd_e            close_kind;
-    int unsigned     reads;
-    int unsigned     writes;
-    int unsigned     lines;
-    int unsigned     count;     // SCRUB_COUNT when the phase opened
-  } scrub_phase_t;
 
   cfg_t            cfg;
   cfg_t            next_cfg;  // commit in progress, either may be active

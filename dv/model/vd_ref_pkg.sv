@@ -1443,4 +1443,16 @@ package vd_ref_pkg;
     bit              scrub;
   } dram_access_t;
 
+  // From the PREA of a slot to its REF, or to the grant of a PHY master
+  typedef struct {
+    int              rank;
+    longint unsigned open;
+    longint unsigned close;
+    cmd_e            close_kind;
+    int unsigned     reads;
+    int unsigned     writes;
+    int unsigned     lines;
+    int unsigned     count;       // SCRUB_COUNT when the phase opened
+  } scrub_phase_t;
+
 endpackage

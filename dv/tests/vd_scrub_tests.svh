@@ -8,6 +8,8 @@
 task automatic scrub_tests(input string name, output bit found);
   found = 1'b1;
   case (name)
+    "scrub_ce":              test_scrub_errors(1'b0);
+    "scrub_ue":              test_scrub_errors(1'b1);
     "ctrlupd_timeout":       test_ctrlupd_timeout();
     "refresh_close_request": test_refresh_close_request();
     default:                 found = 1'b0;
@@ -185,5 +187,387 @@ task automatic test_refresh_close_request();
   test_check(act_cut > 0, "no slot closed the row a close request had just opened");
   test_check(pre_cut > 0, "no slot fell between the PRE and the ACT of a close request");
   stop_background();
+  check_max_latency();
+endtask
+
+// ===========================================================================
+// Scrub set-up and DRAM access
+// ===========================================================================
+// Refresh and scrubbing with a window long enough for the scrub lines
+function automatic cfg_t scrub_cfg(string map, int unsigned window, int unsigned count);
+  cfg_t cfg;
+  cfg                     = maint_cfg(map, window, 1'b1, 32);
+  cfg.refresh.scrub_en    = 1'b1;
+  cfg.refresh.scrub_count = 4'(count);
+  return cfg;
+endfunction
+
+function automatic void dram_poke(dram_loc_t loc, dram_line_t line);
+  case (loc.rank)
+    0:       u_phy.g_rank[0].u_dram.poke_line(loc.bg, loc.ba, loc.row, loc.col, line);
+    1:       u_phy.g_rank[1].u_dram.poke_line(loc.bg, loc.ba, loc.row, loc.col, line);
+    2:       u_phy.g_rank[2].u_dram.poke_line(loc.bg, loc.ba, loc.row, loc.col, line);
+    default: u_phy.g_rank[3].u_dram.poke_line(loc.bg, loc.ba, loc.row, loc.col, line);
+  endcase
+endfunction
+
+// Byte address of a DRAM line through an enabled port that reaches it, with
+// port -1 when none does
+function automatic void port_of_loc(dram_loc_t loc, output int port, output addr_t addr);
+  port = -1;
+  addr = '0;
+  for (int p = 0; p < NumPorts; p++) begin
+    port_cfg_t       pc;
+    longint unsigned line;
+    pc = active_cfg.port[p];
+    if (!pc.enable) continue;
+    if (pc.hard) begin
+      int unsigned n;
+      if (pc.rank != loc.rank) continue;
+      n = (pc.banks_log2 > 4) ? 4 : pc.banks_log2;
+      for (int e = 0; e < (1 << n); e++) begin
+        if (pc.bank_tbl[e] == {loc.bg, loc.ba}) begin
+          line = (longint'(loc.row) << (n + LineColWidth)) | (longint'(loc.col) << n) | e;
+          port = p;
+          addr = window_base(pc) + addr_t'(line * LineBytes);
+          return;
+        end
+      end
+    end else begin
+      soft_map_t m;
+      m = active_cfg.soft_map;
+      for (int n = 0; n < (1 << m.rank_bits) && n < NumRanks; n++) begin
+        if (m.rank_tbl[n] != loc.rank) continue;
+        line = (longint'(loc.col) << m.col_pos) | (longint'(loc.bg) << m.bg_pos)
+            | (longint'(loc.ba) << m.ba_pos) | (longint'(loc.row) << m.row_pos)
+            | (longint'(n) << m.rank_pos);
+        port = p;
+        addr = window_base(pc) + addr_t'(line * LineBytes);
+        return;
+      end
+    end
+  end
+endfunction
+
+// Good image of the first walk lines of each rank, written through the ports
+dram_line_t scrub_good[int unsigned][longint unsigned];
+
+// Lines a test leaves with errors in the DRAM are given their good data
+// back before the image check at the end
+dram_loc_t  scrub_spoiled[$];
+
+task automatic scrub_restore();
+  foreach (scrub_spoiled[i]) begin
+    dram_loc_t loc;
+    loc = scrub_spoiled[i];
+    for (longint unsigned n = 0; n < scrub_good[loc.rank].size(); n++) begin
+      if (scrub_walk_line(loc.rank, n) == loc) dram_poke(loc, scrub_good[loc.rank][n]);
+    end
+  end
+  scrub_spoiled.delete();
+endtask
+
+function automatic dram_line_t flip_bit(dram_line_t line, int beat, int bit_index);
+  line[BeatWidth*beat+bit_index] = ~line[BeatWidth*beat+bit_index];
+  return line;
+endfunction
+
+// The frame starts with the commit of the scrub configuration, after the
+// first lines of every rank hold data written through the ports
+task automatic scrub_bring_up(cfg_t cfg, int unsigned lines);
+  cfg_t quiet;
+  quiet                      = cfg;
+  quiet.timing.refi          = '0;
+  quiet.refresh.ref_en       = 1'b0;
+  quiet.refresh.scrub_en     = 1'b0;
+  quiet.refresh.upd_slot     = '0;
+  test_check(frame_window(quiet) == 0, "the set-up configuration has a refresh frame");
+  bring_up(quiet);
+  reg_write(RegIrqEnable, 32'h3F);
+  for (int r = 0; r < NumRanks; r++) begin
+    for (int unsigned i = 0; i < lines; i++) begin
+      int    port;
+      addr_t addr;
+      port_of_loc(scrub_walk_line(r, i), port, addr);
+      if (port >= 0) write_line(port, 8'h40, addr);
+    end
+  end
+  axi_wait_all(20000);
+  repeat (64) @(posedge clk);
+  for (int r = 0; r < NumRanks; r++) begin
+    for (int unsigned i = 0; i < lines; i++) scrub_good[r][i] = dram_peek(scrub_walk_line(r, i));
+  end
+  recommit(cfg);
+  reg_write(RegIrqStatus, 32'h3F);
+endtask
+
+// Wait until a scrub phase of a rank that opens after now has ended with its
+// REF, and return its index in the monitor's list, or -1
+task automatic wait_scrub_phase(int unsigned rank, int unsigned max_cycles, output int index);
+  int first;
+  first = u_maint.scrub_phases.size();
+  index = -1;
+  for (int unsigned n = 0; n < max_cycles; n++) begin
+    for (int k = first; k < u_maint.scrub_phases.size(); k++) begin
+      if (u_maint.scrub_phases[k].rank == rank && u_maint.scrub_phases[k].close != 0) begin
+        index = k;
+        return;
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+// Scrub WR of a line inside a phase
+function automatic bit scrub_rewrote(int unsigned rank, dram_loc_t loc, longint unsigned lo,
+                                     longint unsigned hi);
+  foreach (u_maint.accesses[rank][i]) begin
+    dram_access_t a;
+    a = u_maint.accesses[rank][i];
+    if (a.cycle < lo || a.cycle > hi) continue;
+    if (a.scrub && a.kind == CmdWr && a.bank == {loc.bg, loc.ba} && a.row == loc.row
+        && a.col == loc.col)
+      return 1'b1;
+  end
+  return 1'b0;
+endfunction
+
+task automatic check_ecc_log(bit ue, dram_loc_t loc, int beat, logic [EccWidth-1:0] syndrome);
+  logic [31:0] log0;
+  logic [31:0] log1;
+  reg_read(ue ? RegUeLog0 : RegCeLog0, log0);
+  reg_read(ue ? RegUeLog1 : RegCeLog1, log1);
+  test_check(
+      log0[0] && log0[5:4] == loc.rank && log0[9:8] == loc.bg && log0[13:12] == loc.ba
+               && log0[18:16] == beat && log0[31:24] == syndrome && log1[16:0] == loc.row
+               && log1[26:20] == loc.col,
+      $sformatf(
+      "%s log %08h %08h, expected rank %0d bg %0d ba %0d beat %0d syndrome %02h row %0d column %0d",
+      ue ? "UE" : "CE",
+      log0,
+      log1,
+      loc.rank,
+      loc.bg,
+      loc.ba,
+      beat,
+      syndrome,
+      loc.row,
+      loc.col
+      ));
+  reg_write(ue ? RegUeLog0 : RegCeLog0, 32'h1);
+endtask
+
+// ===========================================================================
+// scrub_ce and scrub_ue: planted errors found by the walk
+// ===========================================================================
+// Errors are planted in the lines the next slot of a rank will read, one
+// rank after the other, and each slot is checked before the next plant.
+typedef struct {
+  int unsigned rank;
+  int unsigned line;     // offset in the slot
+  int unsigned beat;
+  int          bits[2];  // bit indices in the 72-bit beat, -1 when unused
+} plant_t;
+
+task automatic scrub_slot_case(string what, int unsigned rank, plant_t plants[$]);
+  cfg_t                           cfg;
+  longint unsigned                first;
+  int                             index;
+  logic            [        31:0] ce_before;
+  logic            [        31:0] ue_before;
+  logic            [        31:0] value;
+  int unsigned                    ce_lines;
+  int unsigned                    ue_lines;
+  int                             log_line   [2];
+  int                             log_beat   [2];
+  logic            [EccWidth-1:0] log_syn    [2];
+  dram_line_t                     want       [int unsigned];
+  bit                             rewrite    [int unsigned];
+  scrub_phase_t                   ph;
+
+  cfg = active_cfg;
+  while (u_maint.in_scrub[rank]) @(posedge clk);
+  first = u_maint.walk[rank];
+  reg_read(RegCeCount, ce_before);
+  reg_read(RegUeCount, ue_before);
+
+  // Lines the slot reads, with their errors
+  log_line = '{-1, -1};
+  ce_lines = 0;
+  ue_lines = 0;
+  for (int unsigned i = 0; i < cfg.refresh.scrub_count; i++) begin
+    dram_loc_t   loc;
+    dram_line_t  line;
+    int          low_beat[2];
+    logic [BeatWidth-1:0] mask[BurstBeats];
+    loc = scrub_walk_line(rank, first + i);
+    test_check(scrub_good[rank].exists(first + i), "the slot reads a line the set-up did not write");
+    line = scrub_good[rank][first+i];
+    foreach (mask[b]) mask[b] = '0;
+    foreach (plants[k]) begin
+      if (plants[k].line != i) continue;
+      foreach (plants[k].bits[j]) begin
+        if (plants[k].bits[j] < 0) continue;
+        line = flip_bit(line, plants[k].beat, plants[k].bits[j]);
+        mask[plants[k].beat][plants[k].bits[j]] = ~mask[plants[k].beat][plants[k].bits[j]];
+      end
+    end
+    low_beat = '{-1, -1};
+    foreach (mask[b]) begin
+      int n;
+      n = $countones(mask[b]);
+      if (n == 1 && low_beat[0] < 0) low_beat[0] = b;
+      if (n == 2 && low_beat[1] < 0) low_beat[1] = b;
+    end
+    dram_poke(loc, line);
+    if (line != scrub_good[rank][first+i]) scrub_spoiled.push_back(loc);
+
+    // Uncorrectable wins over corrected beats of the same line
+    if (!EccEnable || !cfg.ecc.ecc_en || !ScrubEnable) begin
+      want[i]    = line;
+      rewrite[i] = 1'b0;
+    end else if (low_beat[1] >= 0) begin
+      want[i]    = line;
+      rewrite[i] = 1'b0;
+      ue_lines++;
+      if (log_line[1] < 0) begin
+        log_line[1] = i;
+        log_beat[1] = low_beat[1];
+        log_syn[1]  = ecc_syndrome(mask[low_beat[1]]);
+      end
+    end else if (low_beat[0] >= 0) begin
+      want[i]    = scrub_good[rank][first+i];
+      rewrite[i] = 1'b1;
+      ce_lines++;
+      if (log_line[0] < 0) begin
+        log_line[0] = i;
+        log_beat[0] = low_beat[0];
+        log_syn[0]  = ecc_syndrome(mask[low_beat[0]]);
+      end
+    end else begin
+      want[i]    = line;
+      rewrite[i] = 1'b0;
+    end
+  end
+
+  // Without the scrubber the slot reads nothing, so one frame is enough
+  if (!ScrubEnable) begin
+    wait_until(now_cycle + 8 * frame_window(cfg));
+    test_check(u_maint.walk[rank] == first, $sformatf("%s: rank %0d scrubbed in BUILD=min", what, rank));
+    foreach (want[i]) begin
+      test_check(dram_peek(scrub_walk_line(rank, first + i)) == want[i], $sformatf(
+                 "%s: line %0d of rank %0d changed in BUILD=min", what, first + i, rank));
+    end
+    return;
+  end
+
+  wait_scrub_phase(rank, 3 * 8 * frame_window(cfg), index);
+  test_check(index >= 0, $sformatf("%s: no scrub phase of rank %0d within three frames", what, rank));
+  if (index < 0) return;
+  ph = u_maint.scrub_phases[index];
+  repeat (16) @(posedge clk);
+  $display("%s: rank %0d lines %0d to %0d scrubbed from cycle %0d to %0d, %0d reads, %0d rewrites",
+           what, rank, first, first + cfg.refresh.scrub_count - 1, ph.open, ph.close, ph.reads,
+           ph.writes);
+
+  // The lines in the DRAM
+  test_check(u_maint.walk[rank] == first + cfg.refresh.scrub_count, $sformatf(
+             "%s: walk of rank %0d at line %0d after the slot, expected %0d", what, rank,
+             u_maint.walk[rank], first + cfg.refresh.scrub_count));
+  foreach (want[i]) begin
+    dram_loc_t loc;
+    bit        wrote;
+    loc   = scrub_walk_line(rank, first + i);
+    wrote = scrub_rewrote(rank, loc, ph.open, ph.close);
+    test_check(wrote == rewrite[i], $sformatf(
+               "%s: line %0d of rank %0d %s, expected %s", what, first + i, rank,
+               wrote ? "rewritten" : "not rewritten", rewrite[i] ? "a rewrite" : "none"));
+    test_check(dram_peek(loc) == want[i], $sformatf(
+               "%s: line %0d of rank %0d holds %s after the slot", what, first + i, rank,
+               dram_peek(loc) == scrub_good[rank][first+i] ? "its good data" : "other data"));
+  end
+
+  // Counters, logs and interrupt
+  reg_read(RegCeCount, value);
+  test_check(value == ce_before + ce_lines, $sformatf(
+             "%s: CE_COUNT %0d, expected %0d", what, value, ce_before + ce_lines));
+  reg_read(RegUeCount, value);
+  test_check(value == ue_before + ue_lines, $sformatf(
+             "%s: UE_COUNT %0d, expected %0d", what, value, ue_before + ue_lines));
+  reg_read(RegIrqStatus, value);
+  test_check(value[IrqEccCe] == (ce_lines > 0) && value[IrqEccUe] == (ue_lines > 0), $sformatf(
+             "%s: IRQ_STATUS %08h with %0d CE and %0d UE lines", what, value, ce_lines, ue_lines));
+  test_check(irq == (ce_lines + ue_lines > 0), $sformatf("%s: irq_o %0b", what, irq));
+  for (int u = 0; u < 2; u++) begin
+    if (log_line[u] >= 0) begin
+      check_ecc_log(u == 1, scrub_walk_line(rank, first + log_line[u]), log_beat[u], log_syn[u]);
+    end else begin
+      reg_read(u == 1 ? RegUeLog0 : RegCeLog0, value);
+      test_check(!value[0], $sformatf("%s: %s log valid with no such line", what, u == 1 ? "UE" : "CE"));
+    end
+  end
+  reg_write(RegIrqStatus, 32'h3F);
+  repeat (4) @(posedge clk);
+  test_check(!irq, "irq_o high after the status was cleared");
+endtask
+
+task automatic test_scrub_errors(bit uncorrectable);
+  cfg_t   cfg;
+  plant_t plants[$];
+  string  name;
+
+  cfg  = scrub_cfg("h3s1", 1024, 4);
+  name = uncorrectable ? "scrub_ue" : "scrub_ce";
+  start_watchdog(300000);
+  check_frame_condition(cfg);
+  $display("%s: T_line %0d nCK, slot of rank 0 %0d cycles, window %0d", name, scrub_line_time(cfg),
+           refresh_slot_len(cfg, 0), frame_window(cfg));
+  if (ScrubEnable) begin
+    test_check(scrub_line_time(cfg) == 612, $sformatf(
+               "T_line %0d nCK, the specification gives 612 for DDR4-3200 with four ranks",
+               scrub_line_time(cfg)));
+  end
+  test_check(expected_commit(cfg) == CommitOk, "the model refuses the scrub configuration");
+  scrub_bring_up(cfg, 16);
+
+  if (!uncorrectable) begin
+    // A data bit, and a check bit alone, in one slot of hard rank 0
+    plants = '{'{rank: 0, line: 1, beat: 3, bits: '{17, -1}}, '{rank: 0, line: 2, beat: 0, bits: '{66, -1}}};
+    scrub_slot_case(name, 0, plants);
+    // Two beats of one line: one event, the lower beat logged
+    plants = '{'{rank: 1, line: 0, beat: 5, bits: '{3, -1}}, '{rank: 1, line: 0, beat: 1, bits: '{40, -1}}};
+    scrub_slot_case(name, 1, plants);
+    plants = '{'{rank: 2, line: 3, beat: 7, bits: '{63, -1}}};
+    scrub_slot_case(name, 2, plants);
+    // The soft rank
+    plants = '{'{rank: 3, line: 2, beat: 4, bits: '{9, -1}}};
+    scrub_slot_case(name, 3, plants);
+    // A clean slot rewrites nothing
+    plants = '{};
+    scrub_slot_case(name, 0, plants);
+  end else begin
+    // Two bits in beat 6 and one in beat 1: uncorrectable, beat 6 logged
+    plants = '{'{rank: 0, line: 2, beat: 6, bits: '{5, 50}}, '{rank: 0, line: 2, beat: 1, bits: '{12, -1}}};
+    scrub_slot_case(name, 0, plants);
+    // A correctable and an uncorrectable line in one slot of the soft rank
+    plants = '{'{rank: 3, line: 0, beat: 2, bits: '{30, -1}}, '{rank: 3, line: 3, beat: 0, bits: '{1, 70}}};
+    scrub_slot_case(name, 3, plants);
+    plants = '{'{rank: 2, line: 1, beat: 4, bits: '{8, 9}}};
+    scrub_slot_case(name, 2, plants);
+
+    // A port read of the line left uncorrectable gets SLVERR
+    if (ScrubEnable) begin
+      int          port;
+      addr_t       addr;
+      logic [31:0] value;
+      port_of_loc(scrub_walk_line(0, 2), port, addr);
+      u_sb.model.expect_line_error(port, line_of(addr), 1'b0, RespSlvErr);
+      read_line(port, 8'h41, addr);
+      axi_wait(port, 20000);
+      reg_read(RegUeCount, value);
+      test_check(value == 4, $sformatf("UE_COUNT %0d after the port read, expected 4", value));
+    end
+  end
+  scrub_restore();
   check_max_latency();
 endtask
