@@ -10,6 +10,8 @@ task automatic scrub_tests(input string name, output bit found);
   case (name)
     "scrub_ce":              test_scrub_errors(1'b0);
     "scrub_ue":              test_scrub_errors(1'b1);
+    "scrub_rewrite_hazard":  test_scrub_rewrite_hazard();
+    "scrub_hard_bound":      test_scrub_hard_bound();
     "ctrlupd_timeout":       test_ctrlupd_timeout();
     "refresh_close_request": test_refresh_close_request();
     default:                 found = 1'b0;
@@ -543,7 +545,7 @@ task automatic test_scrub_errors(bit uncorrectable);
     plants = '{'{rank: 3, line: 2, beat: 4, bits: '{9, -1}}};
     scrub_slot_case(name, 3, plants);
     // A clean slot rewrites nothing
-    plants = '{};
+    plants.delete();
     scrub_slot_case(name, 0, plants);
   end else begin
     // Two bits in beat 6 and one in beat 1: uncorrectable, beat 6 logged
@@ -570,4 +572,259 @@ task automatic test_scrub_errors(bit uncorrectable);
   end
   scrub_restore();
   check_max_latency();
+endtask
+
+// ===========================================================================
+// scrub_rewrite_hazard: a port write to a line the next slot rewrites
+// ===========================================================================
+// The line carries a planted single-bit error, so the scrubber rewrites it
+// with its old data corrected. A port write to the same line is posted just
+// before the slot or while the slot runs, and the line must end with the
+// port's data whichever comes first.
+typedef enum int {
+  HazardBeforeSlot,
+  HazardInSlot
+} hazard_e;
+
+task automatic hazard_case(int unsigned rank, hazard_e kind, int offset, int unsigned delay,
+                           output bit held);
+  longint unsigned first;
+  dram_loc_t       loc;
+  int              port;
+  addr_t           addr;
+  data_t           data  [$];
+  strb_t           strb  [$];
+  dram_line_t      want;
+  int              index;
+  scrub_phase_t    ph;
+  longint          port_wr;
+  bit              ecc_on;
+  bit              rewrote;
+
+  // The second line of the next slot, with an error
+  while (u_maint.in_scrub[rank]) @(posedge clk);
+  first = u_maint.walk[rank];
+  loc   = scrub_walk_line(rank, first + 1);
+  port_of_loc(loc, port, addr);
+  test_check(port >= 0 && scrub_good[rank].exists(first + 1), "no port reaches the scrubbed line");
+  dram_poke(loc, flip_bit(dram_peek(loc), 2, 21));
+
+  // The port's line and its image in the DRAM
+  ecc_on = EccEnable && active_cfg.ecc.ecc_en;
+  for (int b = 0; b < 2; b++) begin
+    data_t beat;
+    for (int w = 0; w < AxiDataWidth / 32; w++) beat[32*w+:32] = $urandom;
+    data.push_back(beat);
+    strb.push_back('1);
+  end
+  for (int k = 0; k < BurstBeats; k++) begin
+    logic [DataWidth-1:0] word;
+    word = data[k/4][DataWidth*(k%4)+:DataWidth];
+    want[BeatWidth*k+:BeatWidth] = {ecc_on ? ecc_encode(word) : 8'h00, word};
+  end
+
+  // Post relative to the window of a hard rank or to the scrub phase
+  if (kind == HazardBeforeSlot) begin
+    longint w;
+    longint spread;
+    w = next_window(2 * rank, now_cycle + 64 + delay, spread);
+    wait_until(w - longint'(offset) - longint'(delay));
+  end else begin
+    @(posedge clk iff scrub_phase[rank]);
+    repeat (offset) @(posedge clk);
+  end
+  @(negedge clk);
+  axi_write(port, 8'h50, addr, 8'd1, 3'd5, BurstIncr, data, strb);
+  axi_wait(port, 20000);
+  wait_scrub_phase_of(rank, first, 2 * 8 * frame_window(active_cfg), index);
+  test_check(index >= 0, $sformatf("no scrub slot of rank %0d read line %0d", rank, first + 1));
+  if (index < 0) return;
+  ph = u_maint.scrub_phases[index];
+  repeat (32) @(posedge clk);
+
+  // The port's WR of the line is on the DFI before the slot or after its REF
+  port_wr = -1;
+  foreach (u_maint.accesses[rank][i]) begin
+    dram_access_t a;
+    a = u_maint.accesses[rank][i];
+    if (!a.scrub && a.kind == CmdWr && a.bank == {loc.bg, loc.ba} && a.row == loc.row
+        && a.col == loc.col && longint'(a.cycle) > longint'(ph.open) - 2000) begin
+      port_wr = longint'(a.cycle);
+    end
+  end
+  rewrote = scrub_rewrote(rank, loc, ph.open, ph.close);
+  held    = port_wr > longint'(ph.close);
+  $display(
+      "scrub_rewrite_hazard: rank %0d %s %0d: scrub from cycle %0d to %0d, rewrite %0b, port WR in cycle %0d",
+      rank, kind == HazardBeforeSlot ? "write before the window by" : "write after the PREA by",
+      offset, ph.open, ph.close, rewrote, port_wr);
+  test_check(port_wr >= 0 && (port_wr < longint'(ph.open) || held), $sformatf(
+             "port WR of the scrubbed line in cycle %0d, scrub phase %0d to %0d", port_wr, ph.open,
+             ph.close));
+  test_check(!held || rewrote, "a port write held by the slot, but no rewrite of the planted error");
+  test_check(dram_peek(loc) == want, $sformatf(
+             "line %0d of rank %0d does not hold the port's data after the slot (%s)", first + 1,
+             rank, dram_peek(loc) == scrub_good[rank][first+1] ? "old data" : "other data"));
+
+  // A port read returns the port's data
+  read_line(port, 8'h51, addr);
+  axi_wait(port, 20000);
+endtask
+
+// First scrub phase of a rank that reads a walk line from a position on
+task automatic wait_scrub_phase_of(int unsigned rank, longint unsigned first,
+                                   int unsigned max_cycles, output int index);
+  index = -1;
+  for (int unsigned n = 0; n < max_cycles; n++) begin
+    if (!u_maint.in_scrub[rank] && u_maint.walk[rank] > first + 1) begin
+      for (int k = u_maint.scrub_phases.size() - 1; k >= 0; k--) begin
+        if (u_maint.scrub_phases[k].rank == rank && u_maint.scrub_phases[k].close != 0) begin
+          index = k;
+          return;
+        end
+      end
+    end
+    @(posedge clk);
+  end
+endtask
+
+task automatic test_scrub_rewrite_hazard();
+  cfg_t        cfg;
+  int unsigned delay;
+  int unsigned held [NumRanks];
+  int          hard_offsets[$];
+  int          soft_offsets[$];
+
+  cfg = scrub_cfg("h3s1", 1024, 4);
+  start_watchdog(400000);
+  check_frame_condition(cfg);
+  scrub_bring_up(cfg, 64);
+  if (!ScrubEnable) begin
+    test_fail("scrub_rewrite_hazard needs the scrubber of the full build");
+    return;
+  end
+  start_delay(0, 1'b1, port_cell(0, 7, 9, 3), delay);
+
+  // Hard rank 0: just before the window, and after the slot's PREA
+  held = '{default: 0};
+  hard_offsets = '{1, 0};
+  foreach (hard_offsets[i]) begin
+    bit h;
+    hazard_case(0, HazardBeforeSlot, hard_offsets[i], delay, h);
+    held[0] += h;
+  end
+  hard_offsets = '{0, 8, 40};
+  foreach (hard_offsets[i]) begin
+    bit h;
+    hazard_case(0, HazardInSlot, hard_offsets[i], 0, h);
+    held[0] += h;
+  end
+
+  // Soft rank 3: its slot depends on its refresh credit, so the write
+  // follows the slot's PREA
+  soft_offsets = '{0, 8, 40};
+  foreach (soft_offsets[i]) begin
+    bit h;
+    hazard_case(3, HazardInSlot, soft_offsets[i], 0, h);
+    held[3] += h;
+  end
+  $display("scrub_rewrite_hazard: %0d writes held by a hard slot, %0d by a soft slot", held[0],
+           held[3]);
+  test_check(held[0] > 0 && held[3] > 0, "no port write was held by the slot that rewrote its line");
+  scrub_restore();
+  check_max_latency();
+endtask
+
+// ===========================================================================
+// scrub_hard_bound: refresh, scrub and power-down under hard random traffic
+// ===========================================================================
+typedef struct {
+  dram_loc_t  loc;
+  dram_line_t clean;
+  dram_line_t spoiled;
+} planted_t;
+
+bit       planting;
+planted_t planted  [$];
+
+// A single-bit error in the second line of each next slot of the ranks
+task automatic scrub_planter(logic [NumRanks-1:0] ranks);
+  longint seen[NumRanks];
+  seen = '{default: -1};
+  while (planting) begin
+    for (int r = 0; r < NumRanks; r++) begin
+      planted_t p;
+      if (!ranks[r] || u_maint.in_scrub[r] || longint'(u_maint.walk[r]) == seen[r]) continue;
+      seen[r]  = longint'(u_maint.walk[r]);
+      p.loc    = scrub_walk_line(r, u_maint.walk[r] + 1);
+      p.clean   = dram_peek(p.loc);
+      p.spoiled = flip_bit(p.clean, seen[r] % BurstBeats, 7 * (seen[r] % 10));
+      dram_poke(p.loc, p.spoiled);
+      planted.push_back(p);
+    end
+    @(posedge clk);
+  end
+endtask
+
+// A planted error that neither the scrubber nor a port write removed is
+// taken out before the image check
+function automatic void unplant();
+  foreach (planted[i]) begin
+    if (dram_peek(planted[i].loc) == planted[i].spoiled) dram_poke(planted[i].loc, planted[i].clean);
+  end
+  planted.delete();
+endfunction
+
+task automatic test_scrub_hard_bound();
+  cfg_t        cfg;
+  int unsigned phases;
+  int unsigned reads   [NumRanks];
+  int unsigned rewrites;
+  int unsigned pde;
+
+  cfg                = scrub_cfg("h3s1", 640, 2);
+  cfg.pwr.pd_en      = 4'b0111;
+  cfg.pwr.pd_idle    = 16'd8;
+  set_pd_budget(cfg);
+  start_watchdog(500000);
+  check_frame_condition(cfg);
+  test_check(expected_commit(cfg) == CommitOk, "the model refuses the configuration");
+  bring_up(cfg);
+
+  // Single-bit errors ahead of the walk of every hard rank, while the ports
+  // write the same rows
+  preload_all(2, 9);
+  random_knobs(30);
+  planting = ScrubEnable && EccEnable;
+  fork
+    scrub_planter(3'b111);
+  join_none
+  traffic_all(200, 2, 8);
+  planting = 1'b0;
+  repeat (2) @(posedge clk);
+  unplant();
+
+  phases   = 0;
+  rewrites = 0;
+  reads    = '{default: 0};
+  foreach (u_maint.scrub_phases[i]) begin
+    if (u_maint.scrub_phases[i].reads == 0) continue;
+    phases++;
+    reads[u_maint.scrub_phases[i].rank] += u_maint.scrub_phases[i].reads;
+    rewrites += u_maint.scrub_phases[i].writes;
+  end
+  pde = 0;
+  for (int r = 0; r < 3; r++) pde += u_maint.commands(r, CmdPde);
+  $display("scrub_hard_bound: %0d scrub slots, lines read per rank %0d %0d %0d %0d, %0d rewrites, %0d PDE",
+           phases, reads[0], reads[1], reads[2], reads[3], rewrites, pde);
+  if (ScrubEnable) begin
+    for (int r = 0; r < 3; r++) begin
+      test_check(reads[r] >= 2 * cfg.refresh.scrub_count, $sformatf(
+                 "hard rank %0d scrubbed %0d lines, fewer than two slots", r, reads[r]));
+    end
+    test_check(rewrites > 0, "no scrub rewrite under traffic");
+  end
+  test_check(pde > 0, "no power-down entry of a hard rank under the traffic");
+  check_max_latency();
+  check_counters();
 endtask
