@@ -922,6 +922,21 @@ task automatic test_commit_refused();
     end
   end
 
+  // The same with only the two ports of the pair enabled, and with the
+  // later port's window holding the earlier one's
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      bad = good;
+      for (int k = 0; k < NumPorts; k++) bad.port[k].enable = (k == p || k == q);
+      bad.port[q].base = good.port[p].base;
+      refuse($sformatf("windows of ports %0d and %0d alone", p, q), bad, CommitOverlap);
+      bad = good;
+      bad.port[q].size_log2 = 6'd36;
+      bad.port[q].base      = good.port[p].base & 20'hF0000;
+      refuse($sformatf("window of port %0d holds port %0d", q, p), bad, CommitOverlap);
+    end
+  end
+
   // Four ports on rank 0 with one bank per bank group each, so that ports
   // that are not neighbours share a rank
   quad = good;
