@@ -85,14 +85,16 @@ module vd_axi_bfm
   function automatic void check_burst(input string kind, input addr_t addr, input logic [7:0] len,
                                       input logic [2:0] size, input burst_e burst);
     longint unsigned bytes = 64'd1 << size;
+    longint unsigned aligned = (longint'(addr) / bytes) * bytes;
     if (bytes > AxiStrbWidth) $error("%m: %s size %0d wider than the bus", kind, size);
     if (burst == BurstWrap) begin
       if (!(len inside {8'd1, 8'd3, 8'd7, 8'd15})) $error("%m: %s WRAP length %0d", kind, len);
       if (longint'(addr) % bytes != 0) $error("%m: %s WRAP start %h unaligned", kind, addr);
     end
     if (burst == BurstFixed && len > 8'd15) $error("%m: %s FIXED length %0d", kind, len);
-    if (burst == BurstIncr &&
-        (longint'(addr) % PageBytes) + (longint'(len) + 1) * bytes > PageBytes) begin
+    // Beats after the first are aligned to the size, so an unaligned start
+    // does not lengthen the burst
+    if (burst == BurstIncr && (aligned % PageBytes) + (longint'(len) + 1) * bytes > PageBytes) begin
       $warning("%m: %s INCR burst at %h crosses a 4 KB boundary", kind, addr);
     end
     if (!(burst inside {BurstFixed, BurstIncr, BurstWrap})) begin
