@@ -129,6 +129,23 @@ package vd_ref_pkg;
     return loc;
   endfunction
 
+  // Soft window: each field from its bit position in the line offset
+  function automatic dram_loc_t soft_decode(cfg_t cfg, port_cfg_t pc, addr_t addr);
+    dram_loc_t       loc;
+    longint unsigned line;
+    int unsigned     select;
+
+    line      = line_offset(pc, addr);
+    select    = int'((line >> cfg.soft_map.rank_pos) & ((64'd1 << cfg.soft_map.rank_bits) - 1));
+    loc.rank  = cfg.soft_map.rank_tbl[select%NumRanks];
+    loc.valid = in_window(pc, addr) && !cfg.rank_hard[loc.rank];
+    loc.bg    = bg_t'(line >> cfg.soft_map.bg_pos);
+    loc.ba    = ba_t'(line >> cfg.soft_map.ba_pos);
+    loc.col   = lcol_t'(line >> cfg.soft_map.col_pos);
+    loc.row   = row_t'(line >> cfg.soft_map.row_pos);
+    return loc;
+  endfunction
+
   // Response of one line access before it reaches the DRAM
   function automatic resp_e line_map_resp(cfg_t cfg, int unsigned port, line_addr_t line);
     port_cfg_t       pc;

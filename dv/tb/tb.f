@@ -7,4 +7,5 @@
 ../model/vd_scoreboard.sv
 ../model/vd_bound_monitor.sv
 ../model/vd_maint_monitor.sv
+../model/vd_power_monitor.sv
 tb_top.sv

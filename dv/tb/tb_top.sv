@@ -180,6 +180,25 @@ module tb_top;
       .phy_i (dfi_in)
   );
 
+  // Load enables of the wide data registers that the specification names
+  // for target 3. None is named yet, so the load count cannot run.
+  localparam int unsigned NumLoadNames = 0;
+
+  logic [0:0] load_enables;
+
+  assign load_enables = '0;
+
+  vd_power_monitor #(
+      .NumLoads(1)
+  ) u_pwr (
+      .clk_i    (clk),
+      .rst_ni   (rst_n),
+      .axi_req_i(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .dfi_i    (dfi_out),
+      .load_i   (load_enables)
+  );
+
   // ===========================================================================
   // Tests
   // ===========================================================================

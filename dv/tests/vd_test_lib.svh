@@ -202,6 +202,7 @@ task automatic commit_expect(cfg_t cfg, commit_code_e want);
     u_sb.model.set_cfg(cfg);
     u_bound.reconfigure(cfg);
     u_maint.set_cfg(cfg, commit_lo, commit_hi);
+    u_pwr.set_cfg(cfg);
   end
 endtask
 
@@ -294,8 +295,9 @@ function automatic int unsigned check_dram_image();
       dram_line_t                 dram;
 
       port = window_owner(active_cfg, {line, 6'h00});
-      if (port < 0 || !active_cfg.port[port].hard) continue;
-      loc = hard_decode(active_cfg.port[port], {line, 6'h00});
+      if (port < 0) continue;
+      if (active_cfg.port[port].hard) loc = hard_decode(active_cfg.port[port], {line, 6'h00});
+      else loc = soft_decode(active_cfg, active_cfg.port[port], {line, 6'h00});
       u_sb.model.mem.final_line(line, data, known);
       if (!loc.valid || known == '0) continue;
       dram = dram_peek(loc);
@@ -354,12 +356,25 @@ task automatic check_max_latency();
   end
 endtask
 
-// Line, hit and busy counters against the DFI command stream
+// Line, hit and busy counters against the DFI command stream. Soft ports
+// share their ranks, so their lines are counted from the AXI side and their
+// sum from the soft ranks' CAS commands, which hold no scrub access while
+// scrubbing is off.
 task automatic check_counters();
-  logic [31:0] value;
+  logic        [31:0] value;
+  int unsigned        soft_lines;
+  int unsigned        soft_cas;
   u_bound.finish();
+  soft_lines = 0;
+  soft_cas   = 0;
   for (int p = 0; p < NumPorts; p++) begin
     reg_read(RegPerfLines + 16'(8 * p), value);
+    if (active_cfg.port[p].enable && !active_cfg.port[p].hard) begin
+      soft_lines += value;
+      test_check(value == u_sb.line_cas[p], $sformatf(
+                 "PERF_LINES%0d is %0d, the AXI transfers give %0d", p, value, u_sb.line_cas[p]));
+      continue;
+    end
     test_check(value == u_bound.port_cas[p], $sformatf(
                "PERF_LINES%0d is %0d, the DFI gives %0d", p, value, u_bound.port_cas[p]));
     if (!active_cfg.port[p].enable || !active_cfg.port[p].hard) continue;
@@ -371,6 +386,12 @@ task automatic check_counters();
     reg_read(RegPerfBusy + 16'(4 * r), value);
     test_check(value == u_bound.rank_cas[r], $sformatf(
                "PERF_BUSY%0d is %0d, the DFI gives %0d", r, value, u_bound.rank_cas[r]));
+    if (!active_cfg.rank_hard[r]) soft_cas += u_bound.rank_cas[r];
+  end
+  if (!active_cfg.refresh.scrub_en) begin
+    test_check(soft_lines == soft_cas, $sformatf(
+               "soft PERF_LINES add up to %0d, the soft ranks have %0d CAS on the DFI", soft_lines,
+               soft_cas));
   end
 endtask
 

@@ -1,0 +1,172 @@
+// =============================================================================
+// vd_power_monitor.sv : CKE residency and idle-cycle register loads
+// =============================================================================
+
+module vd_power_monitor
+  import vd_pkg::*;
+  import vd_axi_pkg::*;
+  import vd_dfi_pkg::*;
+  import vd_reg_pkg::*;
+#(
+    parameter int unsigned NumLoads = 1
+) (
+    input logic                    clk_i,
+    input logic                    rst_ni,
+    input axi_req_t [NumPorts-1:0] axi_req_i,
+    input axi_rsp_t [NumPorts-1:0] axi_rsp_i,
+    input dfi_out_t                dfi_i,
+    input logic     [NumLoads-1:0] load_i
+);
+
+  // ===========================================================================
+  // State
+  // ===========================================================================
+  typedef struct {
+    bit handshake;
+    bit load;
+    bit busy;
+  } cycle_rec_t;
+
+  cfg_t            cfg;
+  bit              have_cfg = 1'b0;
+  bit              measuring = 1'b0;
+  longint unsigned cycle = 0;
+  cycle_rec_t      recs          [longint unsigned];
+
+  // Results of the current measurement
+  longint unsigned nck_total;
+  longint unsigned nck_cke_low   [NumRanks];
+  longint unsigned cycles_total;
+  longint unsigned idle_cycles;
+  longint unsigned idle_loads;
+  longint unsigned loads_total;
+  longint unsigned load_hits     [NumLoads];
+
+  function automatic void clear();
+    nck_total    = 0;
+    cycles_total = 0;
+    idle_cycles  = 0;
+    idle_loads   = 0;
+    loads_total  = 0;
+    foreach (nck_cke_low[r]) nck_cke_low[r] = 0;
+    foreach (load_hits[k]) load_hits[k] = 0;
+  endfunction
+
+  initial clear();
+
+  // ===========================================================================
+  // Test interface
+  // ===========================================================================
+  function automatic void set_cfg(cfg_t c);
+    cfg      = c;
+    have_cfg = 1'b1;
+  endfunction
+
+  function automatic void start();
+    clear();
+    measuring = 1'b1;
+  endfunction
+
+  function automatic void stop();
+    measuring = 1'b0;
+  endfunction
+
+  function automatic real residency(int unsigned rank);
+    return (nck_total == 0) ? 0.0 : real'(nck_cke_low[rank]) / real'(nck_total);
+  endfunction
+
+  function automatic real idle_load_share();
+    return (idle_cycles == 0) ? 0.0 : real'(idle_loads) / real'(idle_cycles);
+  endfunction
+
+  // ===========================================================================
+  // Idle cycles
+  // ===========================================================================
+  // A CAS keeps the data path busy from its decision, CmdDelay cycles before
+  // the DFI, until its data has left the DFI (write) or reached the port's
+  // read buffer (read). The read side allows the line delay of the learning
+  // read and two more cycles into the buffer.
+  function automatic int unsigned data_tail();
+    int unsigned write_nck;
+    int unsigned read_nck;
+    write_nck = int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) + 8;
+    read_nck  = int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat) + 8;
+    return ((write_nck > read_nck ? write_nck : read_nck) + 3) / 4 + 5;
+  endfunction
+
+  function automatic bit any_handshake();
+    for (int p = 0; p < NumPorts; p++) begin
+      if (axi_req_i[p].aw_valid && axi_rsp_i[p].aw_ready) return 1'b1;
+      if (axi_req_i[p].w_valid && axi_rsp_i[p].w_ready) return 1'b1;
+      if (axi_req_i[p].ar_valid && axi_rsp_i[p].ar_ready) return 1'b1;
+      if (axi_rsp_i[p].r_valid && axi_req_i[p].r_ready) return 1'b1;
+      if (axi_rsp_i[p].b_valid && axi_req_i[p].b_ready) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit cas_on_dfi();
+    for (int ph = 0; ph < NumPhases; ph++) begin
+      if (dfi_i.cmd[ph].cs_n != '1 && dfi_i.cmd[ph].act_n
+          && dfi_i.cmd[ph].address[16:15] == 2'b10) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic void mark_busy(longint unsigned from, longint unsigned upto);
+    for (longint unsigned c = from; c <= upto; c++) begin
+      if (!recs.exists(c)) recs[c] = '{0, 0, 0};
+      recs[c].busy = 1'b1;
+    end
+  endfunction
+
+  // ===========================================================================
+  // Sampling
+  // ===========================================================================
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      recs.delete();
+    end else begin
+      cycle_rec_t rec;
+      cycle <= cycle + 1;
+
+      if (measuring) begin
+        nck_total += NumPhases;
+        for (int ph = 0; ph < NumPhases; ph++) begin
+          for (int r = 0; r < NumRanks; r++) begin
+            if (!dfi_i.cmd[ph].cke[r]) nck_cke_low[r]++;
+          end
+        end
+        cycles_total++;
+        for (int k = 0; k < NumLoads; k++) begin
+          if (load_i[k]) begin
+            load_hits[k]++;
+            loads_total++;
+          end
+        end
+      end
+
+      rec = '{0, 0, 0};
+      if (recs.exists(cycle)) rec = recs[cycle];
+      rec.handshake = any_handshake();
+      rec.load      = measuring && (load_i != '0);
+      recs[cycle]   = rec;
+      if (have_cfg && cas_on_dfi() && cycle >= CmdDelay) begin
+        mark_busy(cycle - CmdDelay, cycle + data_tail());
+      end
+
+      // Every CAS decided up to cycle - CmdDelay is on the DFI by now
+      if (cycle >= CmdDelay && recs.exists(cycle - CmdDelay)) begin
+        rec = recs[cycle-CmdDelay];
+        if (measuring && !rec.handshake && !rec.busy) begin
+          idle_cycles++;
+          if (rec.load) idle_loads++;
+        end
+        recs.delete(cycle - CmdDelay);
+      end
+    end
+  end
+
+endmodule
