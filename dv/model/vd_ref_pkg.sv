@@ -249,12 +249,15 @@ package vd_ref_pkg;
   // Every write is kept per line as a record with the time its AW was
   // accepted, the time its data was complete and the time its response was
   // seen. A write whose response came before a read's AR hides every write of
-  // an earlier AW, so a read may return, per byte, the latest such write or
-  // any write still in flight while it ran.
+  // an earlier AW of its own port, and every write of another port that was
+  // answered before its AW, because two soft ports meet on a line in the
+  // order their lines reach the pool. A read may return, per byte, the latest
+  // such write or any write still in flight while it ran.
   class vd_mem_image;
 
     typedef struct {
       int unsigned          id;
+      int                   port;  // -1 for a value a read has settled
       logic [LineWidth-1:0] data;
       logic [LineBytes-1:0] strb;
       longint unsigned      aw;
@@ -276,11 +279,12 @@ package vd_ref_pkg;
       lines.delete();
     endfunction
 
-    function int unsigned add(line_addr_t line, logic [LineWidth-1:0] data,
+    function int unsigned add(int port, line_addr_t line, logic [LineWidth-1:0] data,
                               logic [LineBytes-1:0] strb, longint unsigned aw,
                               longint unsigned start);
       record_t rec;
       rec.id    = next_id++;
+      rec.port  = port;
       rec.data  = data;
       rec.strb  = strb;
       rec.aw    = aw;
@@ -307,6 +311,16 @@ package vd_ref_pkg;
     endfunction
 
 
+    // A firm record hides an older one of the same port, or one of another
+    // port that was answered before it was accepted
+    function bit hides(record_t later, record_t earlier);
+      if (!later.firm) return 1'b0;
+      if (later.port < 0 || earlier.port < 0 || later.port == earlier.port) begin
+        return later.aw > earlier.aw;
+      end
+      return earlier.done < later.aw;
+    endfunction
+
     // Values byte k may hold for a read accepted at ar and sampled at now
     function void allowed(line_addr_t line, int unsigned k, longint unsigned ar,
                           longint unsigned now, output logic [7:0] values[$],
@@ -325,7 +339,7 @@ package vd_ref_pkg;
       foreach (recs[i]) begin
         hidden = 1'b0;
         foreach (recs[j]) begin
-          if (recs[j].done < ar && recs[j].firm && recs[j].aw > recs[i].aw) hidden = 1'b1;
+          if (recs[j].done < ar && hides(recs[j], recs[i])) hidden = 1'b1;
         end
         if (recs[i].done < ar) begin
           if (recs[i].firm) old_possible = 1'b0;
@@ -341,6 +355,7 @@ package vd_ref_pkg;
     function void pin(line_addr_t line, int unsigned k, logic [7:0] value, longint unsigned ar);
       record_t rec;
       rec.id           = next_id++;
+      rec.port         = -1;
       rec.data         = '0;
       rec.data[8*k+:8] = value;
       rec.strb         = '0;
@@ -368,7 +383,7 @@ package vd_ref_pkg;
         logic [LineBytes-1:0] hidden;
         hidden = '0;
         foreach (recs[j]) begin
-          if (recs[j].firm && recs[j].done < horizon && recs[j].aw > recs[i].aw) begin
+          if (recs[j].done < horizon && hides(recs[j], recs[i])) begin
             hidden |= recs[j].strb;
           end
         end
@@ -611,6 +626,7 @@ package vd_ref_pkg;
       if (t.line_last[idx] == n && t.line_resp[idx] == RespOkay && !t.line_withdrawn[idx]
           && t.line_strb[idx] != '0) begin
         t.line_rec[idx] = mem.add(
+            port,
             t.line[idx],
             t.line_data[idx],
             t.line_strb[idx],
