@@ -27,20 +27,22 @@ module vd_power_monitor
     bit busy;
   } cycle_rec_t;
 
+  localparam longint unsigned Delay = longint'(CmdDelay);
+
   cfg_t            cfg;
   bit              have_cfg = 1'b0;
   bit              measuring = 1'b0;
   longint unsigned cycle = 0;
-  cycle_rec_t      recs          [longint unsigned];
+  cycle_rec_t      recs             [longint unsigned];
 
   // Results of the current measurement
   longint unsigned nck_total;
-  longint unsigned nck_cke_low   [NumRanks];
+  longint unsigned nck_cke_low      [NumRanks];
   longint unsigned cycles_total;
   longint unsigned idle_cycles;
   longint unsigned idle_loads;
   longint unsigned loads_total;
-  longint unsigned load_hits     [NumLoads];
+  longint unsigned load_hits        [NumLoads];
 
   function automatic void clear();
     nck_total    = 0;
@@ -133,7 +135,7 @@ module vd_power_monitor
       cycle <= cycle + 1;
 
       if (measuring) begin
-        nck_total += NumPhases;
+        nck_total += longint'(NumPhases);
         for (int ph = 0; ph < NumPhases; ph++) begin
           for (int r = 0; r < NumRanks; r++) begin
             if (!dfi_i.cmd[ph].cke[r]) nck_cke_low[r]++;
@@ -153,18 +155,18 @@ module vd_power_monitor
       rec.handshake = any_handshake();
       rec.load      = measuring && (load_i != '0);
       recs[cycle]   = rec;
-      if (have_cfg && cas_on_dfi() && cycle >= CmdDelay) begin
-        mark_busy(cycle - CmdDelay, cycle + data_tail());
+      if (have_cfg && cas_on_dfi() && cycle >= Delay) begin
+        mark_busy(cycle - Delay, cycle + longint'(data_tail()));
       end
 
       // Every CAS decided up to cycle - CmdDelay is on the DFI by now
-      if (cycle >= CmdDelay && recs.exists(cycle - CmdDelay)) begin
-        rec = recs[cycle-CmdDelay];
+      if (cycle >= Delay && recs.exists(cycle - Delay)) begin
+        rec = recs[cycle-Delay];
         if (measuring && !rec.handshake && !rec.busy) begin
           idle_cycles++;
           if (rec.load) idle_loads++;
         end
-        recs.delete(cycle - CmdDelay);
+        recs.delete(cycle - Delay);
       end
     end
   end
