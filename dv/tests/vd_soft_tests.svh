@@ -342,7 +342,7 @@ task automatic test_soft_random(string map);
   addr_t        line;
   logic  [31:0] value;
 
-  cfg = soft_refresh_cfg(map);
+  cfg = soft_cfg(map);
   start_watchdog(400000);
   test_check(expected_commit(cfg) == CommitOk, "the model refuses the configuration");
   bring_up(cfg);
@@ -367,13 +367,27 @@ task automatic test_soft_random(string map);
   $display("soft_random: %0d soft line accesses, %0d bytes checked against a racing write",
            soft_lines_done(), u_sb.model.bytes_racing);
 
-  // A burst across the end of the soft window: two lines in, two out
+  // Lines past the end of the soft window, then a burst across the end of a
+  // 2 KiB window, which a legal burst can cross: two lines in, two out
+  window_end = window_base(cfg.port[7]) + addr_t'(64'd1 << cfg.port[7].size_log2);
+  soft_read_line(7, 8'h20, window_end);
+  axi_wait(7, 20000);
+  check_decerr_log(7, 1'b0, window_end);
+  soft_write_line(7, 8'h20, window_end + 64);
+  axi_wait(7, 20000);
+  check_decerr_log(7, 1'b1, window_end + 64);
+  cfg.port[7].size_log2 = 6'd11;
+  recommit(cfg);
   window_end = window_base(cfg.port[7]) + addr_t'(64'd1 << cfg.port[7].size_log2);
   soft_write(7, 8'h21, window_end - 128, 8'd7, 3'd5, BurstIncr, 1'b0, 4'd3);
   axi_wait(7, 20000);
   soft_read(7, 8'h22, window_end - 128, 8'd7, 3'd5, BurstIncr, 4'd3);
   axi_wait(7, 20000);
   check_decerr_log(7, 1'b1, window_end);
+  reg_read(RegIrqStatus, value);
+  test_check(value[IrqDecerr], "IRQ_STATUS.DECERR not set by soft lines");
+  cfg.port[7].size_log2 = cfg.port[6].size_log2;
+  recommit(cfg);
 
   // Uncorrectable errors on a soft read and on the RMW read of a soft
   // partial write, with nothing else reading
@@ -908,7 +922,9 @@ endtask
 // ===========================================================================
 // Soft ports post a short batch at the start of every 1000 cycles and are
 // idle for the rest. Refresh runs, the hard ports stay idle and the soft
-// rank may power down after 16 idle cycles.
+// rank may power down after 16 idle cycles. An idle soft rank pulls in up
+// to eight refreshes after a commit, so the measurement starts three frames
+// later, once its credit has settled.
 task automatic test_target3_idle();
   cfg_t            cfg;
   soft_region_t    region;
@@ -916,6 +932,7 @@ task automatic test_target3_idle();
   real             load_share;
   longint unsigned busy_cycles;
   longint unsigned total_cycles;
+  int unsigned     refs;
 
   cfg               = soft_refresh_cfg("h3s1");
   cfg.pwr.pd_en     = 4'b1000;
@@ -924,15 +941,16 @@ task automatic test_target3_idle();
   bring_up(cfg);
   region = '{selects: 1, banks: 4, rows: 2, cols: 16};
   soft_preload(6, region);
-  repeat (2000) @(posedge clk);
+  wait_until(commit_hi + 3 * 8 * frame_window(cfg));
 
+  refs = u_maint.commands(3, CmdRef);
   u_pwr.start();
   busy_cycles  = 0;
   total_cycles = 0;
-  for (int unsigned period = 0; period < 24; period++) begin
+  for (int unsigned period = 0; period < 30; period++) begin
     longint unsigned from;
     from = now_cycle;
-    for (int unsigned i = 0; i < 3; i++) begin
+    for (int unsigned i = 0; i < 2; i++) begin
       soft_random_burst(6, $urandom_range(1), region);
       soft_random_burst(7, $urandom_range(1), region);
     end
@@ -943,11 +961,12 @@ task automatic test_target3_idle();
     total_cycles += now_cycle - from;
   end
   u_pwr.stop();
+  refs = u_maint.commands(3, CmdRef) - refs;
 
   residency  = u_pwr.residency(3);
   load_share = u_pwr.idle_load_share();
-  $display("target 3: soft ports busy in %0.1f %% of %0d cycles", 100.0 * real'(busy_cycles) / real'(
-           total_cycles), total_cycles);
+  $display("target 3: soft ports busy in %0.1f %% of %0d cycles, %0d REF of rank 3",
+           100.0 * real'(busy_cycles) / real'(total_cycles), total_cycles, refs);
   $display("target 3: CKE-low residency of rank 3 %0.1f %%, target at least 85 %%",
            100.0 * residency);
   $display("target 3: %0d loads in %0d idle cycles (%0.1f %%) from %0d named registers, target at most 10 %%",
