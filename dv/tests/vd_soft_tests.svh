@@ -1000,6 +1000,10 @@ task automatic soft_stream(int unsigned port, longint unsigned first_line, int u
   soft_busy--;
 endtask
 
+// The second stream starts two bank groups away from the first
+localparam int unsigned StreamBursts = 300;
+localparam longint unsigned StreamSecond = (64'd1 << 20) + 256;
+
 task automatic test_target4_stream();
   cfg_t            cfg;
   longint unsigned from;
@@ -1012,11 +1016,18 @@ task automatic test_target4_stream();
   start_watchdog(300000);
   bring_up(cfg);
 
+  // Lines of both streams written first, so every read is checked
+  for (int unsigned i = 0; i < 8 * StreamBursts; i += 16) begin
+    soft_write(6, 8'hF1, port_line(6, i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
+    soft_write(7, 8'hF1, port_line(7, StreamSecond + i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
+  end
+  axi_wait_all(200000);
+
   u_bound.cas_log.delete();
   u_bound.log_cas = 1'b1;
   fork
-    soft_stream(6, 0, 500);
-    soft_stream(7, (64'd1 << 20) + 256, 500);
+    soft_stream(6, 0, StreamBursts);
+    soft_stream(7, StreamSecond, StreamBursts);
   join_none
   #0;
   running = soft_busy;
