@@ -14,6 +14,7 @@ task automatic soft_tests(input string name, output bit found);
     "soft_partial_hold":   test_soft_partial_hold();
     "soft_id_order":       test_soft_id_order();
     "soft_back_to_back":   test_soft_back_to_back();
+    "soft_age_cap":        test_soft_age_cap();
     "qos_aging":           test_qos_aging();
     "soft_self_refresh":   test_soft_self_refresh();
     "target1_soft_sat":    test_target1_soft_sat();
@@ -683,6 +684,60 @@ task automatic test_soft_back_to_back();
 endtask
 
 // ===========================================================================
+// soft_age_cap: row hits pass an older miss to their bank at most AGE_CAP times
+// ===========================================================================
+// A read opens row A, a miss to row B of the same bank follows, and then
+// many hits to row A. tRAS of the new row holds the miss's PRE while the hits
+// arrive. Once the miss has aged, the scheduler offers its PRE next to hits
+// to the same bank, which level 1 must never issue in one cycle. The device
+// model checks every command.
+task automatic test_soft_age_cap();
+  cfg_t         cfg;
+  soft_region_t region;
+  int unsigned  passed;
+  bit           miss_seen;
+
+  cfg = soft_cfg("h3s1");
+  cfg.sched.age_cap = 8'd4;
+  start_watchdog(200000);
+  bring_up(cfg);
+  region = '{selects: 1, banks: 1, rows: 2, cols: 64};
+  soft_preload(6, region);
+
+  for (int unsigned round = 0; round < 4; round++) begin
+    int unsigned open_row;
+    open_row = round % 2;
+    soft_cas_log.delete();
+    soft_log_on = 1'b1;
+    @(negedge clk);
+    soft_read_line(6, 8'h00, soft_cell(6, 0, 0, 0, open_row, 0));
+    soft_read_line(6, 8'h01, soft_cell(6, 0, 0, 0, 1 - open_row, 5 + round));
+    repeat (4) @(posedge clk);
+    for (int unsigned i = 0; i < 32; i++) begin
+      soft_read_line(7, 8'(i % 8), soft_cell(7, 0, 0, 0, open_row, 16 + i));
+    end
+    axi_wait_all(40000);
+    soft_log_on = 1'b0;
+
+    passed    = 0;
+    miss_seen = 1'b0;
+    foreach (soft_cas_log[i]) begin
+      if (soft_cas_log[i].bank != 0) continue;
+      if (soft_cas_log[i].row != open_row) miss_seen = 1'b1;
+      else if (!miss_seen && soft_cas_log[i].col >= 16) passed++;
+    end
+    $display("soft_age_cap: round %0d, %0d younger row hits served ahead of the miss, AGE_CAP %0d",
+             round, passed, cfg.sched.age_cap);
+    test_check(miss_seen, "the row miss was never served");
+    test_check(passed <= cfg.sched.age_cap, $sformatf(
+               "%0d younger row hits passed the miss, AGE_CAP is %0d", passed, cfg.sched.age_cap));
+    if (SoftReorder) test_check(passed > 0, "no row hit passed the older miss");
+    else test_check(passed == 0, "BUILD=min let a younger hit pass the miss");
+  end
+  check_counters();
+endtask
+
+// ===========================================================================
 // qos_aging: AxQOS orders requests and waiting raises it
 // ===========================================================================
 // Every read goes to its own row of one bank, so no row hit takes part.
@@ -906,7 +961,13 @@ task automatic test_target1_soft_sat();
   repeat (500) @(posedge clk);
   lines = soft_lines_done();
   start_background(8'b0011_1111, 2, 8);
-  repeat (16000) @(posedge clk);
+  repeat (12000) @(posedge clk);
+
+  // Narrow soft writes hold the shared RMW entries while hard partial
+  // writes go on
+  stop_soft();
+  start_soft(region, 80, 1'b1);
+  repeat (6000) @(posedge clk);
   stop_background();
   stop_soft();
   lines = soft_lines_done() - lines;
