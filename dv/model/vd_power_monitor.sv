@@ -22,9 +22,8 @@ module vd_power_monitor
   // State
   // ===========================================================================
   typedef struct {
-    bit handshake;
-    bit load;
-    bit busy;
+    logic [NumLoads-1:0] load;
+    bit                  busy;
   } cycle_rec_t;
 
   localparam longint unsigned Delay = longint'(CmdDelay);
@@ -43,6 +42,7 @@ module vd_power_monitor
   longint unsigned idle_loads;
   longint unsigned loads_total;
   longint unsigned load_hits        [NumLoads];
+  longint unsigned idle_load_hits   [NumLoads];
 
   function automatic void clear();
     nck_total    = 0;
@@ -52,6 +52,7 @@ module vd_power_monitor
     loads_total  = 0;
     foreach (nck_cke_low[r]) nck_cke_low[r] = 0;
     foreach (load_hits[k]) load_hits[k] = 0;
+    foreach (idle_load_hits[k]) idle_load_hits[k] = 0;
   endfunction
 
   initial clear();
@@ -84,16 +85,19 @@ module vd_power_monitor
   // ===========================================================================
   // Idle cycles
   // ===========================================================================
-  // A CAS keeps the data path busy from its decision, CmdDelay cycles before
-  // the DFI, until its data has left the DFI (write) or reached the port's
-  // read buffer (read). The read side allows the line delay of the learning
-  // read and two more cycles into the buffer.
-  function automatic int unsigned data_tail();
+  // A cycle is idle when no AXI handshake completed in it or in the four
+  // cycles before, and no CAS was decided in it or in the D_idle cycles
+  // before, with D_idle = D_upd + 8 and D_upd the update slot drain.
+  localparam longint unsigned HandshakeHold = 4;
+
+  function automatic longint unsigned idle_after_cas();
     int unsigned write_nck;
     int unsigned read_nck;
-    write_nck = int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) + 8;
-    read_nck  = int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat) + 8;
-    return ((write_nck > read_nck ? write_nck : read_nck) + 3) / 4 + 5;
+    int unsigned drain;
+    write_nck = int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata);
+    read_nck  = int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat);
+    drain     = CmdDelay + ((write_nck > read_nck ? write_nck : read_nck) + 8 + 3) / 4;
+    return longint'(drain + 8);
   endfunction
 
   function automatic bit any_handshake();
@@ -119,8 +123,11 @@ module vd_power_monitor
 
   function automatic void mark_busy(longint unsigned from, longint unsigned upto);
     for (longint unsigned c = from; c <= upto; c++) begin
-      if (!recs.exists(c)) recs[c] = '{0, 0, 0};
-      recs[c].busy = 1'b1;
+      cycle_rec_t rec;
+      rec = '{'0, 1'b0};
+      if (recs.exists(c)) rec = recs[c];
+      rec.busy = 1'b1;
+      recs[c]  = rec;
     end
   endfunction
 
@@ -150,21 +157,22 @@ module vd_power_monitor
         end
       end
 
-      rec = '{0, 0, 0};
+      rec = '{'0, 1'b0};
       if (recs.exists(cycle)) rec = recs[cycle];
-      rec.handshake = any_handshake();
-      rec.load      = measuring && (load_i != '0);
-      recs[cycle]   = rec;
+      rec.load    = measuring ? load_i : '0;
+      recs[cycle] = rec;
+      if (any_handshake()) mark_busy(cycle, cycle + HandshakeHold);
       if (have_cfg && cas_on_dfi() && cycle >= Delay) begin
-        mark_busy(cycle - Delay, cycle + longint'(data_tail()));
+        mark_busy(cycle - Delay, cycle - Delay + idle_after_cas());
       end
 
       // Every CAS decided up to cycle - CmdDelay is on the DFI by now
       if (cycle >= Delay && recs.exists(cycle - Delay)) begin
         rec = recs[cycle-Delay];
-        if (measuring && !rec.handshake && !rec.busy) begin
+        if (measuring && !rec.busy) begin
           idle_cycles++;
-          if (rec.load) idle_loads++;
+          if (rec.load != '0) idle_loads++;
+          for (int k = 0; k < NumLoads; k++) if (rec.load[k]) idle_load_hits[k]++;
         end
         recs.delete(cycle - Delay);
       end

@@ -185,16 +185,40 @@ module tb_top;
       .scrub_o(scrub_phase)
   );
 
-  // Load enables of the wide data registers that the specification names
-  // for target 3. None is named yet, so the load count cannot run.
-  localparam int unsigned NumLoadNames = 0;
+  // Load signals of the wide data registers, five per port and then those of
+  // the data path and the DFI block, in the order of the specification
+  localparam int unsigned PortLoads = 5;
+  localparam int unsigned CoreLoads = ScrubEnable ? 11 : 10;
+  localparam int unsigned NumLoadNames = NumPorts * PortLoads + CoreLoads;
 
-  logic [0:0] load_enables;
+  logic [NumLoadNames-1:0] load_enables;
 
-  assign load_enables = '0;
+  for (genvar p = 0; p < NumPorts; p++) begin : g_port_load
+    assign load_enables[PortLoads*p+0] = u_dut.g_port[p].u_axi_port.u_wr.u_wdata.skid_load;
+    assign load_enables[PortLoads*p+1] = u_dut.g_port[p].u_axi_port.u_wr.u_wdata.asm_load;
+    assign load_enables[PortLoads*p+2] = u_dut.g_port[p].u_axi_port.u_wr.u_wdata.fetch_load;
+    assign load_enables[PortLoads*p+3] = u_dut.g_port[p].u_axi_port.u_rd.held_load;
+    assign load_enables[PortLoads*p+4] = u_dut.g_port[p].u_axi_port.u_rd.r_load;
+  end
+
+  localparam int unsigned CoreLoadBase = NumPorts * PortLoads;
+
+  assign load_enables[CoreLoadBase+0] = u_dut.u_dp.u_wr.line_load;
+  assign load_enables[CoreLoadBase+1] = u_dut.u_dp.u_rd.s1_load;
+  assign load_enables[CoreLoadBase+2] = u_dut.u_dp.u_rd.fill_load;
+  assign load_enables[CoreLoadBase+3] = u_dut.u_dp.u_rmw.store_load;
+  assign load_enables[CoreLoadBase+4] = u_dut.u_dp.u_rmw.fetch_load;
+  assign load_enables[CoreLoadBase+5] = u_dut.u_dfi.u_wr.line_load;
+  assign load_enables[CoreLoadBase+6] = u_dut.u_dfi.u_wr.data_load;
+  assign load_enables[CoreLoadBase+7] = u_dut.u_dfi.u_rd.in_load;
+  assign load_enables[CoreLoadBase+8] = u_dut.u_dfi.u_rd.asm_load;
+  assign load_enables[CoreLoadBase+9] = u_dut.u_dfi.u_rd.line_load;
+`ifndef VD_BUILD_MIN
+  assign load_enables[CoreLoadBase+10] = u_dut.u_dp.g_scrub.u_scrub.line_load;
+`endif
 
   vd_power_monitor #(
-      .NumLoads(1)
+      .NumLoads(NumLoadNames)
   ) u_pwr (
       .clk_i    (clk),
       .rst_ni   (rst_n),

@@ -982,10 +982,30 @@ endtask
 // target3_idle: CKE-low residency and idle register loads
 // ===========================================================================
 // Soft ports post a short batch at the start of every 1000 cycles and are
-// idle for the rest. Refresh runs, the hard ports stay idle and the soft
-// rank may power down after 16 idle cycles. An idle soft rank pulls in up
-// to eight refreshes after a commit, so the measurement starts three frames
-// later, once its credit has settled.
+// idle for the rest. Refresh runs and the hard ports stay idle. The soft
+// rank has the power settings the specification gives for this target. A
+// soft rank that is not busy pulls in up to eight refreshes, also after a
+// self-refresh period, so the pattern runs for ten periods before the
+// measurement, until the rank takes one refresh per frame.
+function automatic string load_name(int unsigned k);
+  string port_names[PortLoads] = '{"skid_load", "asm_load", "fetch_load", "held_load", "r_load"};
+  string core_names[11] = '{
+      "u_dp.u_wr.line_load",
+      "u_dp.u_rd.s1_load",
+      "u_dp.u_rd.fill_load",
+      "u_dp.u_rmw.store_load",
+      "u_dp.u_rmw.fetch_load",
+      "u_dfi.u_wr.line_load",
+      "u_dfi.u_wr.data_load",
+      "u_dfi.u_rd.in_load",
+      "u_dfi.u_rd.asm_load",
+      "u_dfi.u_rd.line_load",
+      "u_dp.g_scrub.u_scrub.line_load"
+  };
+  if (k < CoreLoadBase) return $sformatf("port %0d %s", k / PortLoads, port_names[k%PortLoads]);
+  return core_names[k-CoreLoadBase];
+endfunction
+
 task automatic test_target3_idle();
   cfg_t            cfg;
   soft_region_t    region;
@@ -997,19 +1017,24 @@ task automatic test_target3_idle();
 
   cfg               = soft_refresh_cfg("h3s1");
   cfg.pwr.pd_en     = 4'b1000;
-  cfg.pwr.pd_idle   = 16'd16;
+  cfg.pwr.pd_idle   = 16'd0;
+  cfg.pwr.sr_en     = SelfRefresh ? 4'b1000 : 4'b0000;
+  cfg.pwr.sr_idle   = 20'd4096;
   start_watchdog(200000);
   bring_up(cfg);
   region = '{selects: 1, banks: 4, rows: 2, cols: 16};
   soft_preload(6, region);
-  wait_until(commit_hi + 3 * 8 * frame_window(cfg));
 
-  refs = u_maint.commands(3, CmdRef);
-  u_pwr.start();
   busy_cycles  = 0;
   total_cycles = 0;
-  for (int unsigned period = 0; period < 30; period++) begin
+  for (int unsigned period = 0; period < 40; period++) begin
     longint unsigned from;
+    if (period == 10) begin
+      refs = u_maint.commands(3, CmdRef);
+      u_pwr.start();
+      busy_cycles  = 0;
+      total_cycles = 0;
+    end
     from = now_cycle;
     for (int unsigned i = 0; i < 2; i++) begin
       soft_random_burst(6, $urandom_range(1), region);
@@ -1032,6 +1057,12 @@ task automatic test_target3_idle();
            100.0 * residency);
   $display("target 3: %0d loads in %0d idle cycles (%0.1f %%) from %0d named registers, target at most 10 %%",
            u_pwr.idle_loads, u_pwr.idle_cycles, 100.0 * load_share, NumLoadNames);
+  $display("target 3: %0d loads in all %0d cycles", u_pwr.loads_total, u_pwr.cycles_total);
+  for (int unsigned k = 0; k < NumLoadNames; k++) begin
+    if (u_pwr.idle_load_hits[k] != 0) begin
+      $display("target 3: %0d idle-cycle loads of %s", u_pwr.idle_load_hits[k], load_name(k));
+    end
+  end
   test_check(real'(busy_cycles) <= 0.1 * real'(total_cycles), $sformatf(
              "soft ports were busy in %0d of %0d cycles, more than 10 %%", busy_cycles, total_cycles
              ));
@@ -1039,6 +1070,7 @@ task automatic test_target3_idle();
   test_check(NumLoadNames > 0,
              "no load-enable signal is named for the wide data registers, the load count cannot run");
   test_check(u_pwr.idle_cycles > 0, "no idle cycle in the measurement");
+  test_check(u_pwr.loads_total > 0, "no load signal was seen high, so the count shows nothing");
   test_check(load_share <= 0.10, $sformatf("idle-cycle load share %0.3f above 0.10", load_share));
   check_counters();
 endtask
