@@ -8,4 +8,5 @@ arb_fail_pkg.sv
 -F ../../../rtl/units/vd_arb.f
 arb_check_pkg.sv
 ../../../formal/vd_arb_props.sv
+arb_l2_ref.sv
 tb_arb.sv

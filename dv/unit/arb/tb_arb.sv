@@ -75,6 +75,20 @@ module tb_arb;
       .check_bound_i(check_bound)
   );
 
+  // Level 2 CAS reference
+  logic check_l2;
+
+  arb_l2_ref u_l2_ref (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .check_i    (check_l2),
+      .timing_i   (cfg.timing),
+      .rank_of_i  (rank_table),
+      .hard_i     (hard),
+      .cas_issue_i(cas_issue),
+      .pa_issue_i (pa_issue)
+  );
+
   // ===========================================================================
   // Test phases
   // ===========================================================================
@@ -114,6 +128,11 @@ module tb_arb;
 
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
+
+  // Compared where the front end takes a new line only after the last data
+  // of the previous one, as the hard front end does. Activeness of a head
+  // shown earlier than that is not specified.
+  assign check_l2 = running && !ph.maint_on && !ph.soft_on && ph.release_mode == ReleaseHcmd;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
@@ -840,6 +859,7 @@ module tb_arb;
     $display("tb_arb: phase %s tCL %0d tCWL %0d tRTR %0d: %0d requests, longest wait %0d,", p.name,
              t.cl, t.cwl, t.rtr, total_requests(), max_wait);
     $display("tb_arb:   longest wait from CAS queue entry to issue %0d cycles", max_cas_wait);
+    u_l2_ref.print_summary(p.name);
     if (p.soft_on) begin
       $display("tb_arb:   soft CAS %0d, in consecutive cycles %0d", soft_served, soft_b2b);
     end
@@ -1001,6 +1021,7 @@ module tb_arb;
       end
     end
 
+    if (u_l2_ref.total_checked == 0) fail("the level 2 reference compared no cycle");
     if (arb_fail_pkg::failures != 0) begin
       $display("tb_arb: %0d design assertions failed", arb_fail_pkg::failures);
       errors += arb_fail_pkg::failures;
