@@ -69,6 +69,22 @@ module vd_bound_monitor
   int unsigned     rank_cas          [NumRanks];
   int unsigned     port_hits         [NumPorts];
 
+  // Spans in which the first CAS of a hard request was surely active, DFI
+  // cycles, kept while log_cas is set
+  typedef struct {
+    rank_t           rank;
+    longint unsigned from;
+    longint unsigned to;
+  } cand_span_t;
+
+  cand_span_t      cand_log          [       $];
+  bit              act_seen          [NumPorts];
+  longint unsigned act_cycle         [NumPorts];
+  int unsigned     act_phase         [NumPorts];
+  bit              prev_cas_seen     [NumPorts];
+  longint unsigned prev_cas_nck      [NumPorts];
+  bit              prev_cas_write    [NumPorts];
+
   // Last measured request of each port, for directed tests
   longint unsigned last_start        [NumPorts];
   longint unsigned last_end          [NumPorts];
@@ -85,6 +101,8 @@ module vd_bound_monitor
     clear_counts();
     foreach (bank_open[r, b]) bank_open[r][b] = 1'b0;
     foreach (req[p]) req[p].active = 1'b0;
+    foreach (act_seen[p]) act_seen[p] = 1'b0;
+    foreach (prev_cas_seen[p]) prev_cas_seen[p] = 1'b0;
     foreach (stats[p, k]) stats[p][k] = '{0, 0, 64'sh7FFF_FFFF_FFFF_FFFF};
   end
 
@@ -247,6 +265,7 @@ module vd_bound_monitor
       req[owner].bank = bank;
       req[owner].first_open = req[owner].snap_open[bank]
           && req[owner].snap_row[bank] == bank_row[rank][bank];
+      if (log_cas) log_span(owner, rank, at, write);
     end else if (req[owner].cas_count > 1 || req[owner].has_write || !write
                  || req[owner].bank != bank) begin
       fail($sformatf(
@@ -259,6 +278,9 @@ module vd_bound_monitor
            ));
     end
     port_cas[owner]++;
+    prev_cas_seen[owner]  = 1'b1;
+    prev_cas_nck[owner]   = 4 * at + phase;
+    prev_cas_write[owner] = write;
     req[owner].cas_count++;
     req[owner].has_read |= !write;
     req[owner].has_write |= write;
@@ -313,6 +335,11 @@ module vd_bound_monitor
     if (!cmd.act_n) begin
       bank_open[rank][bank] = 1'b1;
       bank_row[rank][bank]  = row_t'(cmd.address);
+      if (armed && cfg.rank_hard[rank] && bank_owner(cfg, rank_t'(rank), bank) >= 0) begin
+        act_seen[bank_owner(cfg, rank_t'(rank), bank)]  = 1'b1;
+        act_cycle[bank_owner(cfg, rank_t'(rank), bank)] = at;
+        act_phase[bank_owner(cfg, rank_t'(rank), bank)] = phase;
+      end
       return;
     end
     case ({
@@ -358,6 +385,90 @@ module vd_bound_monitor
     end
     $display("bound monitor: %0d hard requests checked, %0d over their bound, %0d exempt", checked,
              over, exempted);
+  endfunction
+
+  // ===========================================================================
+  // Candidates and bus gaps of backlogged ranks
+  // ===========================================================================
+  // A first CAS counts as a level 2 candidate from the latest cycle the
+  // pipeline may take to offer it: an event gap after the start, a command
+  // gap and tRCD after the request's own ACT, and the end of the requestor's
+  // previous burst. Earlier offers are possible, so the count is low rather
+  // than high.
+  function automatic void log_span(int unsigned p, rank_t rank, longint unsigned cas_at, bit write);
+    longint ready;
+    ready = longint'(req[p].start) + CmdDelay + EventGap;
+    if (act_seen[p] && act_cycle[p] >= req[p].start + CmdDelay) begin
+      ready = max_long(ready, longint'(act_cycle[p]) + CommandGap);
+      ready = max_long(ready, first_cycle(4 * longint'(act_cycle[p]) + act_phase[p] + cfg.timing.rcd));
+    end
+    if (prev_cas_seen[p]) begin
+      longint done;
+      done = longint'(prev_cas_nck[p]) + (prev_cas_write[p] ? cfg.timing.cwl : cfg.timing.cl) + 4;
+      if (prev_cas_write[p] && !write) done += cfg.timing.wtr_l;
+      ready = max_long(ready, first_cycle(done));
+    end
+    if (ready <= longint'(cas_at)) cand_log.push_back('{rank, longint'(ready), cas_at});
+  endfunction
+
+  function automatic longint max_long(longint a, longint b);
+    return (a > b) ? a : b;
+  endfunction
+
+  // First cycle with a phase at or after an nCK
+  function automatic longint first_cycle(longint nck);
+    return (nck < 0) ? 0 : nck / 4;
+  endfunction
+
+  // Between two DFI cycles: cycles in which fewer than two ranks had a
+  // candidate, and bursts that left more than tRTR idle while every hard
+  // rank had one
+  function automatic void backlog_gaps(longint unsigned from, longint unsigned to,
+                                       output int unsigned few, output int unsigned gaps);
+    logic [NumRanks-1:0] ranks[];
+    logic [NumRanks-1:0] hard_ranks;
+    int                  prev;
+
+    few  = 0;
+    gaps = 0;
+    if (to <= from) return;
+    hard_ranks = '0;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (cfg.port[p].enable && cfg.port[p].hard) hard_ranks[cfg.port[p].rank] = 1'b1;
+    end
+    ranks = new[to - from];
+    foreach (ranks[i]) ranks[i] = '0;
+    foreach (cand_log[i]) begin
+      for (longint unsigned x = cand_log[i].from; x <= cand_log[i].to; x++) begin
+        if (x >= from && x < to) ranks[x-from][cand_log[i].rank] = 1'b1;
+      end
+    end
+    foreach (ranks[i]) if ($countones(ranks[i] & hard_ranks) < 2) few++;
+
+    prev = -1;
+    foreach (cas_log[i]) begin
+      longint unsigned bus_free;
+      longint unsigned start;
+      bit              every;
+      if (cas_log[i].cycle < from || cas_log[i].cycle >= to) continue;
+      if (prev >= 0) begin
+        bus_free = 4 * cas_log[prev].cycle + cas_log[prev].phase + 4 +
+            (cas_log[prev].write ? cfg.timing.cwl : cfg.timing.cl) + cfg.timing.rtr;
+        start = 4 * cas_log[i].cycle + cas_log[i].phase +
+            (cas_log[i].write ? cfg.timing.cwl : cfg.timing.cl);
+        every = 1'b1;
+        for (longint unsigned x = cas_log[prev].cycle + 1; x <= cas_log[i].cycle; x++) begin
+          if ((ranks[x-from] & hard_ranks) != hard_ranks) every = 1'b0;
+        end
+        if (start > bus_free && every) begin
+          gaps++;
+          fail($sformatf(
+               "DFI cycle %0d: burst starts %0d nCK after the previous one ends, while every rank had a CAS candidate",
+               cas_log[i].cycle, start - bus_free + cfg.timing.rtr));
+        end
+      end
+      prev = i;
+    end
   endfunction
 
   // Data bursts per cycle between two DFI cycles

@@ -402,32 +402,50 @@ task automatic backlog(int unsigned port, int unsigned count, bit write_first, b
   busy_ports--;
 endtask
 
-// Bursts per cycle from 200 cycles after the first CAS to the CAS before
-// which the first port ran out of requests
-function automatic real steady_utilization(longint unsigned last_full,
-                                           output longint unsigned span);
-  longint unsigned from;
-  span = 0;
-  if (u_bound.cas_log.size() == 0) return 0.0;
-  from = u_bound.cas_log[0].cycle + 200;
-  if (last_full <= from) return 0.0;
-  span = last_full - from;
-  return u_bound.utilization(from, last_full);
-endfunction
+int unsigned soft_busy;
 
-task automatic run_backlog(bit inphase, bit close, int unsigned count, output real util,
-                           output longint unsigned span);
+// Sequential lines of a soft port, reads and writes alternating, on lines
+// of their own so every read is exact
+task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
+                           int unsigned delay);
+  longint unsigned first;
+  soft_busy++;
+  repeat (delay) @(posedge clk);
+  first = (port % 2) * 64'h10_0000;
+  for (int unsigned i = 0; i < count; i++) begin
+    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i));
+    else read_line(port, 8'h4, port_line(port, first + i - 1));
+  end
+  axi_wait(port, 200000);
+  soft_busy--;
+endtask
+
+// Measurement window: from 200 cycles after the first CAS to the CAS before
+// which the first hard port ran out of requests
+typedef struct {
+  real             util;
+  longint unsigned span;
+  int unsigned     few;
+  int unsigned     gaps;
+} backlog_result_t;
+
+task automatic run_backlog(bit inphase, bit close, int unsigned count,
+                           output backlog_result_t result);
   longint unsigned last_full;
+  longint unsigned from;
   int unsigned     running;
 
   u_bound.cas_log.delete();
+  u_bound.cand_log.delete();
   u_bound.log_cas = 1'b1;
   for (int p = 0; p < NumPorts; p++) begin
+    if (!active_cfg.port[p].enable) continue;
     fork
       automatic int unsigned port = p;
       automatic bit          first = inphase ? 1'b1 : 1'($urandom_range(1));
       automatic int unsigned delay = inphase ? 0 : $urandom_range(40);
-      backlog(port, count, first, close, delay);
+      if (active_cfg.port[port].hard) backlog(port, count, first, close, delay);
+      else soft_backlog(port, 3 * count, first, delay);
     join_none
   end
   #0;
@@ -436,31 +454,46 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count, output re
   last_full = u_bound.cycle - CmdDelay - 40;
   wait (busy_ports == 0);
   u_bound.log_cas = 1'b0;
-  util = steady_utilization(last_full, span);
+
+  result = '{util: 0.0, span: 0, few: 0, gaps: 0};
+  if (u_bound.cas_log.size() == 0) return;
+  from = u_bound.cas_log[0].cycle + 200;
+  if (last_full <= from) return;
+  result.span = last_full - from;
+  result.util = u_bound.utilization(from, last_full);
+  u_bound.backlog_gaps(from, last_full, result.few, result.gaps);
 endtask
 
-task automatic test_target2(bit inphase);
+task automatic test_target2(bit inphase, string map = "h4");
   cfg_t            cfg;
-  real             util;
   real             target;
-  real             close_util;
-  longint unsigned span;
+  backlog_result_t open_run;
+  backlog_result_t close_run;
+  string           start;
 
-  cfg = make_cfg("h4");
+  cfg = make_cfg(map);
   start_watchdog(300000);
   bring_up(cfg);
   preload_all(1, 8);
-
-  run_backlog(inphase, 1'b0, 400, util, span);
+  start  = inphase ? "in-phase" : "random";
   target = 0.95 * 4.0 / (4.0 + real'(cfg.timing.rtr));
-  $display("target 2 (%s start): data bus utilization %0.3f over %0d cycles, target %0.3f",
-           inphase ? "in-phase" : "random", util, span, target);
-  test_check(span >= 2000, $sformatf("measurement window of %0d cycles, 2000 needed", span));
-  test_check(util >= target, $sformatf("utilization %0.3f below %0.3f", util, target));
 
-  run_backlog(inphase, 1'b1, 100, close_util, span);
-  $display("close requests (%s start): data bus utilization %0.3f over %0d cycles, no target",
-           inphase ? "in-phase" : "random", close_util, span);
+  run_backlog(inphase, 1'b0, 400, open_run);
+  $display("target 2 (%s, %s start): data bus utilization %0.3f over %0d cycles, target %0.3f",
+           map, start, open_run.util, open_run.span, target);
+  $display("target 2 (%s, %s start): fewer than two ranks held a CAS candidate in %0d of %0d cycles",
+           map, start, open_run.few, open_run.span);
+  test_check(open_run.span >= 2000, $sformatf("measurement window of %0d cycles, 2000 needed",
+                                               open_run.span));
+  test_check(open_run.util >= target, $sformatf("utilization %0.3f below %0.3f", open_run.util,
+                                                 target));
+  test_check(open_run.gaps == 0, $sformatf(
+             "%0d bus gaps over tRTR while every hard rank had a CAS candidate", open_run.gaps));
+
+  run_backlog(inphase, 1'b1, 100, close_run);
+  $display("close requests (%s, %s start): data bus utilization %0.3f over %0d cycles, no target",
+           map, start, close_run.util, close_run.span);
+  wait (soft_busy == 0);
   check_max_latency();
 endtask
 
