@@ -1005,7 +1005,7 @@ package vd_ref_pkg;
     t.ccd_l  = 8'($urandom_range(5, 8));
     t.rrd_s  = 8'($urandom_range(4, 6));
     t.rrd_l  = 8'($urandom_range(t.rrd_s, 2 * t.rrd_s > 8 ? 8 : 2 * t.rrd_s));
-    t.faw    = 8'($urandom_range(4 * t.rrd_s, t.rcd + t.cwl + 16));
+    t.faw    = 8'($urandom_range(4 * t.rrd_s, t.rcd + t.rp + 9));
     t.wtr_s  = 8'($urandom_range(2, 4));
     t.wtr_l  = 8'($urandom_range(t.wtr_s, 12));
     t.rtw    = t.cl + 8'd4 - t.cwl + 8'd2;
@@ -1067,12 +1067,19 @@ package vd_ref_pkg;
     int w_pa;
     int w_pre;
     int w_act;
-    int p_own;
+    int o_rd;
+    int o_wr;
+    int p_rec;
     int p_act;
     int t_rmw;  // cycles
     int t_learn;  // cycles
-    int a_open;
-    int a_close;
+    int a_own_rd;
+    int a_own_wr;
+    int a_pre;
+    int a_open_rd;
+    int a_open_wr;
+    int a_close_rd;
+    int a_close_wr;
   } bound_terms_t;
 
   function automatic int max2(int a, int b);
@@ -1104,6 +1111,12 @@ package vd_ref_pkg;
     return $countones(used);
   endfunction
 
+  // PRE, ACT and CAS of a close request after the bank recovery
+  function automatic int close_offer(bound_terms_t b, timing_t t);
+    return max2(4 * EventGap, b.a_pre) + b.w_pre + max2(b.p_act, 4 * CommandGap) + b.w_act +
+        max2(t.rcd, 4 * CommandGap);
+  endfunction
+
   function automatic bound_terms_t bound_terms(cfg_t cfg, int unsigned rank);
     bound_terms_t b;
     timing_t      t;
@@ -1129,8 +1142,13 @@ package vd_ref_pkg;
     b.w_pa = 4 * b.ranks + 1;
     b.w_pre = b.requestors * b.w_pa;
     b.w_act = b.requestors * (int'(t.rrd_l) + int'(t.rrd_s) - 1 + b.w_pa);
-    b.p_own = max3(t.wr, int'(t.rtp) - int'(t.cl) - 4, int'(t.ras) - int'(t.rcd) - int'(t.cwl) - 4);
     b.p_act = max2(t.rp, int'(t.rc) - int'(t.ras));
+
+    // Previous request of the requestor, whose last CAS may have been
+    // decided in the cycle before the start
+    b.o_rd  = max2(int'(t.cl) + 4, int'(t.cwl) + 4 + int'(t.wtr_l));
+    b.o_wr  = max3(int'(t.cl) + 4, t.rtw, int'(t.cwl) + 4);
+    b.p_rec = max3(int'(t.cwl) + 4 + int'(t.wr), t.rtp, int'(t.ras) - int'(t.rcd));
 
     // Read return, RMW store and latency learning
     rd_return = CmdDelay + (6 + int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat)) / 4;
@@ -1138,9 +1156,13 @@ package vd_ref_pkg;
     b.t_learn = rd_return + 2;
 
     // CAS offered
-    b.a_open = 4 * EventGap;
-    b.a_close = max2(4 * EventGap, b.p_own - 4 * CmdDelay) + b.w_pre +
-        max2(b.p_act, 4 * CommandGap) + b.w_act + max2(t.rcd, 4 * CommandGap);
+    b.a_own_rd   = 4 * ((b.o_rd - 1) / 4);
+    b.a_own_wr   = 4 * ((b.o_wr - 1) / 4);
+    b.a_pre      = 4 * ((b.p_rec - 1) / 4);
+    b.a_open_rd  = max2(4 * EventGap, b.a_own_rd);
+    b.a_open_wr  = max2(4 * EventGap, b.a_own_wr);
+    b.a_close_rd = max2(close_offer(b, t), b.a_own_rd);
+    b.a_close_wr = max2(close_offer(b, t), b.a_own_wr);
     return b;
   endfunction
 
@@ -1261,16 +1283,17 @@ package vd_ref_pkg;
   // Bound in controller cycles of one request class of a hard port
   function automatic int unsigned class_bound(cfg_t cfg, int unsigned port, bound_class_e kind);
     bound_terms_t b;
-    int           a;
+    bit           open;
     int           x_rd;
     int           x;
 
     b = bound_terms(cfg, cfg.port[port].rank);
-    a = (kind inside {BndOpenRd, BndOpenWr, BndOpenPw}) ? b.a_open : b.a_close;
-    x_rd = a + int'(cfg.timing.cl) + 3 + b.c_rd;
+    open = kind inside {BndOpenRd, BndOpenWr, BndOpenPw};
+    x_rd = (open ? b.a_open_rd : b.a_close_rd) + int'(cfg.timing.cl) + 3 + b.c_rd;
     case (kind)
       BndOpenRd, BndCloseRd: x = x_rd;
-      BndOpenWr, BndCloseWr: x = a + int'(cfg.timing.cl) + 3 + b.c_wr;
+      BndOpenWr, BndCloseWr:
+      x = (open ? b.a_open_wr : b.a_close_wr) + int'(cfg.timing.cl) + 3 + b.c_wr;
       default: begin
         int t_rd;
         t_rd = (x_rd - int'(cfg.timing.cl)) / 4;
@@ -1316,9 +1339,11 @@ package vd_ref_pkg;
              b.t_own);
     $display("  C_rd   %4d    C_wr   %4d    W_pa   %4d    W_pre  %4d", b.c_rd, b.c_wr, b.w_pa,
              b.w_pre);
-    $display("  W_act  %4d    P_own  %4d    P_act  %4d", b.w_act, b.p_own, b.p_act);
-    $display("  A open %4d    A close %3d    T_rmw  %4d cycles    T_learn %3d cycles", b.a_open,
-             b.a_close, b.t_rmw, b.t_learn);
+    $display("  W_act  %4d    P_rec  %4d    P_act  %4d", b.w_act, b.p_rec, b.p_act);
+    $display("  O_rd   %4d    O_wr   %4d    A_pre  %4d", b.o_rd, b.o_wr, b.a_pre);
+    $display("  A_own  rd %4d wr %4d    A open  rd %4d wr %4d    A close rd %4d wr %4d",
+             b.a_own_rd, b.a_own_wr, b.a_open_rd, b.a_open_wr, b.a_close_rd, b.a_close_wr);
+    $display("  T_rmw  %4d cycles    T_learn %3d cycles", b.t_rmw, b.t_learn);
     $display("Maintenance terms in cycles");
     $display("  W      %4d    U      %4d    T_a2d  %4d    X_sr   %4d", frame_window(cfg),
              update_slot_len(cfg), act_to_data(cfg, b), sr_exit_term(cfg));

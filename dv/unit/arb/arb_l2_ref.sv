@@ -155,25 +155,22 @@ module arb_l2_ref
     return e;
   endfunction
 
-  // Constraints of the requestor's own earlier commands: its ACT and its
-  // previous CAS
+  // Constraints of the requestor's own earlier commands: its ACT, and its
+  // previous CAS, whose burst the next one must follow
   function automatic longint requestor_earliest(int p, cand_t c);
     longint e;
     e = act_at[c.rank][{c.bg, c.ba}] + timing_i.rcd;
     if (own_cas_at[p] != Never) begin
-      longint ccd;
-      ccd = (own_cas_bg[p] == c.bg) ? timing_i.ccd_l : timing_i.ccd_s;
+      longint gap;
       if (!own_cas_wr[p]) begin
-        e = max2(e, own_cas_at[p] + ((c.cmd == CmdWr) ? max2(ccd, timing_i.rtw) : ccd));
-      end else if (c.cmd == CmdWr) begin
-        e = max2(e, own_cas_at[p] + ccd);
+        gap = timing_i.cl + 4;
+        if (c.cmd == CmdWr) gap = max2(gap, timing_i.rtw);
       end else begin
-        e = max2(
-            e,
-            own_cas_at[p] + timing_i.cwl + 4 +
-                 ((own_cas_bg[p] == c.bg) ? timing_i.wtr_l : timing_i.wtr_s)
-        );
+        gap = timing_i.cwl + 4;
+        if (c.cmd == CmdRd)
+          gap += (own_cas_bg[p] == c.bg) ? timing_i.wtr_l : timing_i.wtr_s;
       end
+      e = max2(e, own_cas_at[p] + gap);
     end
     return e;
   endfunction

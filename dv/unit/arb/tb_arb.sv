@@ -130,10 +130,7 @@ module tb_arb;
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
 
-  // Compared where the front end takes a new line only after the last data
-  // of the previous one, as the hard front end does. Activeness of a head
-  // shown earlier than that is not specified.
-  assign check_l2 = running && !ph.maint_on && !ph.soft_on && ph.release_mode == ReleaseHcmd;
+  assign check_l2 = running && !ph.maint_on && !ph.soft_on;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
