@@ -420,9 +420,10 @@ module vd_bound_monitor
     return (nck < 0) ? 0 : nck / 4;
   endfunction
 
-  // Between two DFI cycles: cycles in which fewer than two ranks had a
+  // Between two DFI cycles: cycles in which fewer than two hard ranks had a
   // candidate, and bursts that left more than tRTR idle while every hard
-  // rank had one
+  // rank had one. The candidates of a soft rank are not seen at the DFI, so
+  // such a gap fails the test only when every rank is hard.
   function automatic void backlog_gaps(longint unsigned from, longint unsigned to,
                                        output int unsigned few, output int unsigned gaps);
     logic [NumRanks-1:0] ranks[];
@@ -462,13 +463,26 @@ module vd_bound_monitor
         end
         if (start > bus_free && every) begin
           gaps++;
-          fail($sformatf(
-               "DFI cycle %0d: burst starts %0d nCK after the previous one ends, while every rank had a CAS candidate",
-               cas_log[i].cycle, start - bus_free + cfg.timing.rtr));
+          if (hard_ranks == cfg.rank_hard && &cfg.rank_hard) begin
+            fail($sformatf(
+                 "DFI cycle %0d: burst starts %0d nCK after the previous one ends, while every rank had a CAS candidate",
+                 cas_log[i].cycle, start - bus_free + cfg.timing.rtr));
+          end
         end
       end
       prev = i;
     end
+  endfunction
+
+  // Data bursts of one rank between two DFI cycles
+  function automatic int unsigned rank_bursts(longint unsigned from, longint unsigned to,
+                                              int unsigned rank);
+    int unsigned bursts;
+    bursts = 0;
+    foreach (cas_log[i]) begin
+      if (cas_log[i].cycle >= from && cas_log[i].cycle < to && cas_log[i].rank == rank) bursts++;
+    end
+    return bursts;
   endfunction
 
   // Data bursts per cycle between two DFI cycles

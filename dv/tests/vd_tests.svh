@@ -403,18 +403,20 @@ task automatic backlog(int unsigned port, int unsigned count, bit write_first, b
 endtask
 
 int unsigned soft_busy;
+bit          soft_stop;
 
-// Sequential lines of a soft port, reads and writes alternating, on lines
-// of their own so every read is exact
+// Sequential lines of a soft port, reads and writes alternating. Reads go
+// to lines of their own, so that none waits behind a write the scheduler
+// holds for its drain. They run until the hard ports are done.
 task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
                            int unsigned delay);
   longint unsigned first;
   soft_busy++;
   repeat (delay) @(posedge clk);
   first = (port % 2) * 64'h10_0000;
-  for (int unsigned i = 0; i < count; i++) begin
-    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i));
-    else read_line(port, 8'h4, port_line(port, first + i - 1));
+  for (int unsigned i = 0; i < count && !soft_stop; i++) begin
+    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2));
+    else read_line(port, 8'h4, port_line(port, first + 64'h8_0000 + i / 2));
   end
   axi_wait(port, 200000);
   soft_busy--;
@@ -427,6 +429,7 @@ typedef struct {
   longint unsigned span;
   int unsigned     few;
   int unsigned     gaps;
+  int unsigned     bursts[NumRanks];
 } backlog_result_t;
 
 task automatic run_backlog(bit inphase, bit close, int unsigned count,
@@ -454,14 +457,18 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count,
   last_full = u_bound.cycle - CmdDelay - 40;
   wait (busy_ports == 0);
   u_bound.log_cas = 1'b0;
+  soft_stop = 1'b1;
+  wait (soft_busy == 0);
+  soft_stop = 1'b0;
 
-  result = '{util: 0.0, span: 0, few: 0, gaps: 0};
+  result = '{util: 0.0, span: 0, few: 0, gaps: 0, bursts: '{default: 0}};
   if (u_bound.cas_log.size() == 0) return;
   from = u_bound.cas_log[0].cycle + 200;
   if (last_full <= from) return;
   result.span = last_full - from;
   result.util = u_bound.utilization(from, last_full);
   u_bound.backlog_gaps(from, last_full, result.few, result.gaps);
+  foreach (result.bursts[r]) result.bursts[r] = u_bound.rank_bursts(from, last_full, r);
 endtask
 
 task automatic test_target2(bit inphase, string map = "h4");
@@ -481,19 +488,21 @@ task automatic test_target2(bit inphase, string map = "h4");
   run_backlog(inphase, 1'b0, 400, open_run);
   $display("target 2 (%s, %s start): data bus utilization %0.3f over %0d cycles, target %0.3f",
            map, start, open_run.util, open_run.span, target);
-  $display("target 2 (%s, %s start): fewer than two ranks held a CAS candidate in %0d of %0d cycles",
+  $display("target 2 (%s, %s start): bursts of ranks 0 to 3: %0d, %0d, %0d, %0d", map, start,
+           open_run.bursts[0], open_run.bursts[1], open_run.bursts[2], open_run.bursts[3]);
+  $display("target 2 (%s, %s start): fewer than two hard ranks held a CAS candidate in %0d of %0d cycles",
            map, start, open_run.few, open_run.span);
   test_check(open_run.span >= 2000, $sformatf("measurement window of %0d cycles, 2000 needed",
                                                open_run.span));
   test_check(open_run.util >= target, $sformatf("utilization %0.3f below %0.3f", open_run.util,
                                                  target));
-  test_check(open_run.gaps == 0, $sformatf(
-             "%0d bus gaps over tRTR while every hard rank had a CAS candidate", open_run.gaps));
+  $display("target 2 (%s, %s start): %0d bus gaps over tRTR while every hard rank had a CAS candidate",
+           map, start, open_run.gaps);
+  if (&cfg.rank_hard) test_check(open_run.gaps == 0, "bus gaps while every rank had a CAS candidate");
 
   run_backlog(inphase, 1'b1, 100, close_run);
   $display("close requests (%s, %s start): data bus utilization %0.3f over %0d cycles, no target",
            map, start, close_run.util, close_run.span);
-  wait (soft_busy == 0);
   check_max_latency();
 endtask
 

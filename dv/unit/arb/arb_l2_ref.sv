@@ -8,14 +8,16 @@ module arb_l2_ref
   import vd_pkg::*;
   import vd_reg_pkg::*;
 (
-  input logic                   clk_i,
-  input logic                   rst_ni,
-  input logic                   check_i,
-  input timing_t                timing_i,
-  input rank_t   [NumPorts-1:0] rank_of_i,
-  input cand_t   [NumPorts-1:0] hard_i,
-  input issue_t                 cas_issue_i,
-  input issue_t                 pa_issue_i
+  input logic                        clk_i,
+  input logic                        rst_ni,
+  input logic                        check_i,
+  input timing_t                     timing_i,
+  input rank_t   [NumPorts-1:0]      rank_of_i,
+  input cand_t   [NumPorts-1:0]      hard_i,
+  input logic    [NumRanks-1:0]      soft_rank_i,
+  input cand_t   [NumRanks-1:0][1:0] soft_cas_i,
+  input issue_t                      cas_issue_i,
+  input issue_t                      pa_issue_i
 );
 
   localparam longint Never = -1_000_000;
@@ -25,6 +27,7 @@ module arb_l2_ref
   // Command history, nCK of decision time
   // ===========================================================================
   longint act_at   [NumRanks] [     NumBanks];
+  longint pa_cycle [NumRanks] [     NumBanks];
   longint cas_bg_at[NumRanks] [NumBankGroups];
   longint wr_end_bg[NumRanks] [NumBankGroups];
   longint cas_at   [NumRanks];
@@ -50,6 +53,9 @@ module arb_l2_ref
   } head_t;
 
   head_t  head          [NumPorts];
+  cand_t  soft_offer    [NumRanks] [2];
+  cand_t  soft_issued   [NumRanks];
+  longint soft_issued_at[NumRanks];
   longint issued_at     [NumPorts];
   longint own_cas_at    [NumPorts];
   bit     own_cas_wr    [NumPorts];
@@ -77,7 +83,10 @@ module arb_l2_ref
 
   function automatic void clear();
     for (int r = 0; r < NumRanks; r++) begin
-      for (int b = 0; b < NumBanks; b++) act_at[r][b] = Never;
+      for (int b = 0; b < NumBanks; b++) begin
+        act_at[r][b]   = Never;
+        pa_cycle[r][b] = Never;
+      end
       for (int g = 0; g < NumBankGroups; g++) begin
         cas_bg_at[r][g] = Never;
         wr_end_bg[r][g] = Never;
@@ -99,6 +108,12 @@ module arb_l2_ref
       own_cas_at[p] = Never;
       own_cas_wr[p] = 1'b0;
       own_cas_bg[p] = 0;
+    end
+    foreach (soft_issued[r]) begin
+      soft_offer[r][0]  = '0;
+      soft_offer[r][1]  = '0;
+      soft_issued[r]    = '0;
+      soft_issued_at[r] = Never;
     end
     turn  = 0;
     kept  = 1'b0;
@@ -206,7 +221,40 @@ module arb_l2_ref
     end
   endfunction
 
-  // Queue position k (0 head, 1 second) of a rank in cycle c
+  // Candidate k (0 head, 1 second) of a rank in this cycle. A soft rank
+  // takes the two offered in the previous cycle. One that issued in that
+  // cycle, or whose bank took a PRE or ACT in it, stands down.
+  function automatic bit candidate(int r, int k, output cand_t c, output int port);
+    int n;
+    port = -1;
+    c    = '0;
+    if (soft_rank_i[r]) begin
+      n = 0;
+      for (int slot = 0; slot < 2; slot++) begin
+        cand_t offer = soft_offer[r][slot];
+        if (!offer.valid) continue;
+        if (soft_issued_at[r] == cycle - 1 && same_cas(offer, soft_issued[r])) continue;
+        if (pa_cycle[r][{offer.bg, offer.ba}] == cycle - 1) continue;
+        if (n == k) begin
+          c = offer;
+          return 1'b1;
+        end
+        n++;
+      end
+      return 1'b0;
+    end
+    port = queued(r, k);
+    if (port < 0) return 1'b0;
+    c = head[port].cmd;
+    return 1'b1;
+  endfunction
+
+  function automatic bit same_cas(cand_t a, cand_t b);
+    return a.valid && a.cmd == b.cmd && a.bg == b.bg && a.ba == b.ba && a.col == b.col
+        && a.tag == b.tag;
+  endfunction
+
+  // Queue position k (0 head, 1 second) of a hard rank in cycle c
   function automatic int queued(int r, int k);
     int order[$];
     for (int p = 0; p < NumPorts; p++) begin
@@ -239,9 +287,12 @@ module arb_l2_ref
     now          = 4 * cycle;
     follow_point = (bus_end == Never) ? Never : bus_end + timing_i.rtr;
     for (int r = 0; r < NumRanks; r++) begin
-      int p = queued(r, 0);
+      cand_t c;
+      int    p;
+      bit    has;
+      has = candidate(r, 0, c, p);
       view[r] = '{
-          has: p >= 0,
+          has: has,
           port: p,
           write: 1'b0,
           own: Never,
@@ -249,12 +300,12 @@ module arb_l2_ref
           follow: 1'b0,
           issue: 1'b0
       };
-      if (p < 0) continue;
+      if (!has) continue;
       begin
-        cand_t  c = head[p].cmd;
         longint lat = latency(c.cmd);
         view[r].write = (c.cmd == CmdWr);
-        view[r].own = max2(rank_earliest(c), requestor_earliest(p, c)) + lat;
+        view[r].own = rank_earliest(c) + lat;
+        if (p >= 0) view[r].own = max2(view[r].own, requestor_earliest(p, c) + lat);
         view[r].need = (bus_end == Never) ? Never :
             (bus_rank == r) ? bus_end : bus_end + timing_i.rtr;
         view[r].follow = view[r].own <= follow_point && follow_point - lat >= now;
@@ -300,7 +351,7 @@ module arb_l2_ref
     end
 
     if (chosen >= 0) begin
-      longint lat = latency(head[view[chosen].port].cmd.cmd);
+      longint lat = view[chosen].write ? longint'(timing_i.cwl) : longint'(timing_i.cl);
       longint start = max2(max2(view[chosen].own, view[chosen].need), now + lat);
       phase = int'(start - lat - now);
     end
@@ -310,15 +361,16 @@ module arb_l2_ref
   // the turn. The pointer follows the rank in turn when it was found past
   // the pointer, whoever issues.
   function automatic void move_turn(int r, int in_turn, bit write);
-    int second;
+    cand_t second;
+    int    port;
     if (in_turn < 0 || r < 0) return;
     if (r != in_turn) begin
       if (turn != in_turn) kept = 1'b0;
       turn = in_turn;
       return;
     end
-    second = queued(r, 1);
-    if ((!kept || turn != r) && second >= 0 && !(write && head[second].cmd.cmd == CmdRd)) begin
+    if ((!kept || turn != r) && candidate(r, 1, second, port)
+        && !(write && second.cmd == CmdRd)) begin
       turn = r;
       kept = 1'b1;
     end else begin
@@ -333,6 +385,8 @@ module arb_l2_ref
   function automatic void apply(issue_t c);
     longint nck = 4 * cycle + c.phase;
     int     r = c.rank;
+    if (c.cmd inside {CmdAct, CmdPre}) pa_cycle[r][{c.bg, c.ba}] = cycle;
+    if (c.cmd == CmdPrea) for (int b = 0; b < NumBanks; b++) pa_cycle[r][b] = cycle;
     unique case (c.cmd)
       CmdAct:           act_at[r][{c.bg, c.ba}] = nck;
       CmdRef:           ref_at[r] = nck;
@@ -355,6 +409,19 @@ module arb_l2_ref
       end
       default:          ;
     endcase
+    if (c.src == SrcSoft && c.cmd inside {CmdRd, CmdWr}) begin
+      soft_issued[r] = '{
+          valid: 1'b1,
+          cmd: c.cmd,
+          rank: c.rank,
+          bg: c.bg,
+          ba: c.ba,
+          row: c.row,
+          col: c.col,
+          tag: c.tag
+      };
+      soft_issued_at[r] = cycle;
+    end
     if (c.src == SrcHard) begin
       issued_at[c.id] = cycle;
       if (c.cmd inside {CmdRd, CmdWr}) begin
@@ -440,8 +507,9 @@ module arb_l2_ref
               }
           );
       end
-      seen = (cas_issue_i.valid && cas_issue_i.src == SrcHard) ? int'(cas_issue_i.rank) : -1;
-      if (check_i && !(cas_issue_i.valid && cas_issue_i.src != SrcHard)) begin
+      seen = (cas_issue_i.valid && cas_issue_i.src inside {SrcHard, SrcSoft}) ?
+          int'(cas_issue_i.rank) : -1;
+      if (check_i && (seen >= 0 || !cas_issue_i.valid)) begin
         checked++;
         total_checked++;
         if (rule > 0) case_count[rule]++;
@@ -464,7 +532,7 @@ module arb_l2_ref
                      view
                  )
                  ));
-        end else if (seen >= 0 && (int'(cas_issue_i.id) != view[seen].port
+        end else if (seen >= 0 && ((view[seen].port >= 0 && int'(cas_issue_i.id) != view[seen].port)
                                    || int'(cas_issue_i.phase) != phase)) begin
           report($sformatf(
                  "rank %0d: expected port %0d phase %0d, seen port %0d phase %0d",
@@ -482,6 +550,10 @@ module arb_l2_ref
       if (cas_issue_i.valid) apply(cas_issue_i);
       if (pa_issue_i.valid) apply(pa_issue_i);
       track_heads();
+      for (int r = 0; r < NumRanks; r++) begin
+        soft_offer[r][0] = soft_cas_i[r][0];
+        soft_offer[r][1] = soft_cas_i[r][1];
+      end
       cycle++;
     end
   end

@@ -86,6 +86,8 @@ module tb_arb;
       .timing_i   (cfg.timing),
       .rank_of_i  (rank_table),
       .hard_i     (hard),
+      .soft_rank_i(~cfg.rank_hard),
+      .soft_cas_i (soft_cas),
       .cas_issue_i(cas_issue),
       .pa_issue_i (pa_issue)
   );
@@ -130,7 +132,7 @@ module tb_arb;
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
 
-  assign check_l2 = running && !ph.maint_on && !ph.soft_on;
+  assign check_l2 = running && !ph.maint_on;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
