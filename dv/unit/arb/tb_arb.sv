@@ -76,6 +76,22 @@ module tb_arb;
       .check_bound_i(check_bound)
   );
 
+  // Level 2 CAS reference
+  logic check_l2;
+
+  arb_l2_ref u_l2_ref (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .check_i    (check_l2),
+      .timing_i   (cfg.timing),
+      .rank_of_i  (rank_table),
+      .hard_i     (hard),
+      .soft_rank_i(~cfg.rank_hard),
+      .soft_cas_i (soft_cas),
+      .cas_issue_i(cas_issue),
+      .pa_issue_i (pa_issue)
+  );
+
   // ===========================================================================
   // Test phases
   // ===========================================================================
@@ -115,6 +131,8 @@ module tb_arb;
 
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
+
+  assign check_l2 = running && !ph.maint_on;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
@@ -840,6 +858,7 @@ module tb_arb;
     $display("tb_arb: phase %s tCL %0d tCWL %0d tRTR %0d: %0d requests, longest wait %0d,", p.name,
              t.cl, t.cwl, t.rtr, total_requests(), max_wait);
     $display("tb_arb:   longest wait from CAS queue entry to issue %0d cycles", max_cas_wait);
+    u_l2_ref.print_summary(p.name);
     if (p.soft_on) begin
       $display("tb_arb:   soft CAS %0d, in consecutive cycles %0d", soft_served, soft_b2b);
     end
@@ -1003,6 +1022,7 @@ module tb_arb;
       end
     end
 
+    if (u_l2_ref.total_checked == 0) fail("the level 2 reference compared no cycle");
     if (arb_fail_pkg::failures != 0) begin
       $display("tb_arb: %0d design assertions failed", arb_fail_pkg::failures);
       errors += arb_fail_pkg::failures;
