@@ -142,6 +142,7 @@ module vd_phy_model
 
   function automatic void rank_command(input int rank, input longint nck, input cmd_e cmd,
                                        input dfi_cmd_t bus, output line_t line);
+    /*verilator no_inline_task*/
     case (rank)
       0:       g_rank[0].u_dram.command(nck, cmd, bus.bg, bus.bank, bus.address, line);
       1:       g_rank[1].u_dram.command(nck, cmd, bus.bg, bus.bank, bus.address, line);
@@ -151,6 +152,7 @@ module vd_phy_model
   endfunction
 
   function automatic void rank_write(input int rank, input longint nck, input line_t line);
+    /*verilator no_inline_task*/
     case (rank)
       0:       g_rank[0].u_dram.write_burst(nck, line);
       1:       g_rank[1].u_dram.write_burst(nck, line);
@@ -160,6 +162,7 @@ module vd_phy_model
   endfunction
 
   function automatic row_t rank_open_row(input int rank, input bank_t bank);
+    /*verilator no_inline_task*/
     case (rank)
       0:       return g_rank[0].u_dram.open_row(bank);
       1:       return g_rank[1].u_dram.open_row(bank);
@@ -169,6 +172,7 @@ module vd_phy_model
   endfunction
 
   function automatic bit rank_idle(input int rank);
+    /*verilator no_inline_task*/
     case (rank)
       0:       return g_rank[0].u_dram.all_banks_idle();
       1:       return g_rank[1].u_dram.all_banks_idle();
@@ -178,6 +182,7 @@ module vd_phy_model
   endfunction
 
   function automatic bit rank_self_refresh(input int rank);
+    /*verilator no_inline_task*/
     case (rank)
       0:       return g_rank[0].u_dram.in_self_refresh();
       1:       return g_rank[1].u_dram.in_self_refresh();
@@ -187,6 +192,7 @@ module vd_phy_model
   endfunction
 
   function automatic void all_ranks_reset(input longint nck, input logic reset_n);
+    /*verilator no_inline_task*/
     g_rank[0].u_dram.set_reset(nck, reset_n);
     g_rank[1].u_dram.set_reset(nck, reset_n);
     g_rank[2].u_dram.set_reset(nck, reset_n);
@@ -300,6 +306,7 @@ module vd_phy_model
   // ===========================================================================
   function automatic void flag(input longint nck, input int rank, input string what,
                                input string rule, input string detail);
+    /*verilator no_inline_task*/
     string where = (rank < 0) ? "all ranks" : $sformatf("rank %0d", rank);
     violations++;
     if (expect_violation) begin
@@ -329,6 +336,7 @@ module vd_phy_model
   // Bursts of two ranks need tRTR idle clocks between them on DQ
   function automatic void check_dq(input longint nck, input int rank, input cmd_e cmd,
                                    input longint first);
+    /*verilator no_inline_task*/
     longint last = first + BurstNck - 1;
     foreach (dq_bursts[i]) begin
       longint need = (dq_bursts[i].rank == rank) ? 0 : longint'(timing.rtr);
@@ -370,6 +378,7 @@ module vd_phy_model
 
   function automatic void book_cas(input longint nck, input int rank, input cmd_e cmd,
                                    input dfi_cmd_t bus, input line_t line);
+    /*verilator no_inline_task*/
     if (cmd == CmdWr) begin
       longint en_nck = nck + longint'(dfi_cfg.tphy_wrlat);
       book_odt(nck, dfi_cfg.odt_wr_map[rank]);
@@ -389,6 +398,7 @@ module vd_phy_model
   endfunction
 
   function automatic void decode_phase(input longint nck, input dfi_cmd_t bus);
+    /*verilator no_inline_task*/
     cmd_e cmd = decode(bus);
 
     // ACT carries the row on A16..A14, so only other commands are compared
@@ -430,6 +440,7 @@ module vd_phy_model
   // Write data capture
   // ===========================================================================
   function automatic void check_write_phase(input longint nck, input dfi_wr_t wr);
+    /*verilator no_inline_task*/
     bit due = wren_due.exists(nck);
     if (due) wren_due.delete(nck);
     if (wr.wrdata_en !== due) begin
@@ -456,6 +467,7 @@ module vd_phy_model
   // Read enable and return
   // ===========================================================================
   function automatic void schedule_return(input longint start, input read_burst_t read);
+    /*verilator no_inline_task*/
     injection_t entry = '{
       kind: InjectFlip,
       rank: read.rank,
@@ -504,6 +516,7 @@ module vd_phy_model
   endfunction
 
   function automatic void check_read_enable(input longint nck, input logic enable);
+    /*verilator no_inline_task*/
     bit due = rden_due.exists(nck);
     if (due) rden_due.delete(nck);
     if (enable !== due) begin
@@ -542,6 +555,7 @@ module vd_phy_model
   endfunction
 
   function automatic void check_control(input longint nck);
+    /*verilator no_inline_task*/
     if (dfi_i.phyupd_ack && !phyupd_ack_q && data_in_flight()) begin
       flag(nck, -1, "PHYUPD", "DFI_IDLE", "phyupd_ack with data in flight");
     end
@@ -587,6 +601,109 @@ module vd_phy_model
     rden_run = 0;
   endfunction
 
+  // ===========================================================================
+  // Steps of a controller cycle
+  // ===========================================================================
+  // Each step stays a function of its own in Verilator (no_inline_task), so
+  // that the cycle does not become one very large C++ function.
+  function automatic void check_known(input longint base);
+    /*verilator no_inline_task*/
+    if ($isunknown(dfi_i.reset_n)) flag(base, -1, "DFI", "UNKNOWN", "reset_n is X or Z");
+    if ($isunknown(
+        {
+          dfi_i.init_start,
+          dfi_i.ctrlupd_req,
+          dfi_i.phyupd_ack,
+          dfi_i.phymstr_ack,
+          dfi_i.lp_ctrl_req,
+          dfi_i.dram_clk_disable
+        }
+      )) begin
+      flag(base, -1, "DFI", "UNKNOWN", "a control group signal is X or Z");
+    end
+  endfunction
+
+  function automatic void follow_reset(input longint base);
+    /*verilator no_inline_task*/
+    if (dfi_i.reset_n !== reset_n_q) begin
+      all_ranks_reset(base, dfi_i.reset_n);
+      if (!dfi_i.reset_n) clear_traffic();
+    end
+    reset_n_q = dfi_i.reset_n;
+  endfunction
+
+  function automatic void step_phase(input longint nck, input int phase);
+    /*verilator no_inline_task*/
+    if ($isunknown(dfi_i.cmd[phase].cs_n) || $isunknown(dfi_i.cmd[phase].cke)) begin
+      flag(nck, -1, "DFI", "UNKNOWN", "cs_n or CKE is X or Z");
+    end else begin
+      decode_phase(nck, dfi_i.cmd[phase]);
+    end
+    check_odt(nck, dfi_i.cmd[phase].odt);
+    check_write_phase(nck, dfi_i.wr[phase]);
+    check_read_enable(nck, dfi_i.rden[phase].rddata_en);
+  endfunction
+
+  function automatic void drive_read_data(input longint next, inout dfi_in_t drive);
+    /*verilator no_inline_task*/
+    foreach (return_data[at]) begin
+      if (at < next) begin
+        flag(at, -1, "RDDATA", "RETURN", "read data scheduled in the past");
+        return_data.delete(at);
+      end
+    end
+    for (int p = 0; p < NumPhases; p++) begin
+      if (return_data.exists(next + p)) begin
+        drive.rd[p].rddata_valid = 1'b1;
+        drive.rd[p].rddata       = return_data[next+p];
+        return_data.delete(next + p);
+      end
+    end
+  endfunction
+
+  // Init completes some cycles after reset, and again after each init_start.
+  // Controller update and low power are acknowledged after AckCycles.
+  function automatic void drive_control(inout dfi_in_t drive);
+    /*verilator no_inline_task*/
+    if (dfi_i.init_start && !init_start_q) begin
+      init_done  = 1'b0;
+      init_timer = 0;
+    end
+    init_start_q = dfi_i.init_start;
+    if (!init_done) begin
+      init_timer++;
+      if (init_timer >= InitCycles) init_done = 1'b1;
+    end
+    drive.init_complete     = init_done;
+
+    ctrlupd_timer           = dfi_i.ctrlupd_req ? ctrlupd_timer + 1 : 0;
+    lp_timer                = dfi_i.lp_ctrl_req ? lp_timer + 1 : 0;
+    drive.ctrlupd_ack       = (ctrlupd_timer > AckCycles);
+    drive.lp_ctrl_ack       = (lp_timer > AckCycles);
+
+    drive.phyupd_req        = phyupd_req;
+    drive.phyupd_type       = phyupd_type;
+    drive.phymstr_req       = phymstr_req;
+    drive.phymstr_cs_state  = phymstr_cs_state;
+    drive.phymstr_state_sel = phymstr_state_sel;
+    drive.phymstr_type      = phymstr_type;
+  endfunction
+
+  function automatic void reset_state();
+    /*verilator no_inline_task*/
+    if (reset_n_q !== 1'b0) all_ranks_reset(4 * edge_count, 1'b0);
+    clear_traffic();
+    cke_q         = '0;
+    reset_n_q     = 1'b0;
+    init_timer    = 0;
+    init_done     = 1'b0;
+    init_start_q  = 1'b0;
+    ctrlupd_timer = 0;
+    lp_timer      = 0;
+    phyupd_ack_q  = 1'b0;
+    phymstr_ack_q = 1'b0;
+  endfunction
+
   always @(posedge clk_i) edge_count <= edge_count + 1;
 
   // ===========================================================================
@@ -596,17 +713,7 @@ module vd_phy_model
   // outputs are driven for the cycle that starts.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if (reset_n_q !== 1'b0) all_ranks_reset(4 * edge_count, 1'b0);
-      clear_traffic();
-      cke_q         = '0;
-      reset_n_q     = 1'b0;
-      init_timer    = 0;
-      init_done     = 1'b0;
-      init_start_q  = 1'b0;
-      ctrlupd_timer = 0;
-      lp_timer      = 0;
-      phyupd_ack_q  = 1'b0;
-      phymstr_ack_q = 1'b0;
+      reset_state();
       dfi_o <= '0;
     end else begin
       longint  base;
@@ -617,80 +724,12 @@ module vd_phy_model
       next  = 4 * edge_count;
       drive = '0;
 
-      if ($isunknown(dfi_i.reset_n)) flag(base, -1, "DFI", "UNKNOWN", "reset_n is X or Z");
-      if ($isunknown(
-          {
-            dfi_i.init_start,
-            dfi_i.ctrlupd_req,
-            dfi_i.phyupd_ack,
-            dfi_i.phymstr_ack,
-            dfi_i.lp_ctrl_req,
-            dfi_i.dram_clk_disable
-          }
-        )) begin
-        flag(base, -1, "DFI", "UNKNOWN", "a control group signal is X or Z");
-      end
-
-      // RESET_n
-      if (dfi_i.reset_n !== reset_n_q) begin
-        all_ranks_reset(base, dfi_i.reset_n);
-        if (!dfi_i.reset_n) clear_traffic();
-      end
-      reset_n_q = dfi_i.reset_n;
-
-      // Command, write data and read enable, phase by phase
-      for (int p = 0; p < NumPhases; p++) begin
-        if ($isunknown(dfi_i.cmd[p].cs_n) || $isunknown(dfi_i.cmd[p].cke)) begin
-          flag(base + p, -1, "DFI", "UNKNOWN", "cs_n or CKE is X or Z");
-        end else begin
-          decode_phase(base + p, dfi_i.cmd[p]);
-        end
-        check_odt(base + p, dfi_i.cmd[p].odt);
-        check_write_phase(base + p, dfi_i.wr[p]);
-        check_read_enable(base + p, dfi_i.rden[p].rddata_en);
-      end
+      check_known(base);
+      follow_reset(base);
+      for (int p = 0; p < NumPhases; p++) step_phase(base + p, p);
       check_control(base);
-
-      // Read data for the next cycle
-      foreach (return_data[at]) begin
-        if (at < next) begin
-          flag(at, -1, "RDDATA", "RETURN", "read data scheduled in the past");
-          return_data.delete(at);
-        end
-      end
-      for (int p = 0; p < NumPhases; p++) begin
-        if (return_data.exists(next + p)) begin
-          drive.rd[p].rddata_valid = 1'b1;
-          drive.rd[p].rddata       = return_data[next+p];
-          return_data.delete(next + p);
-        end
-      end
-
-      // Init: complete some cycles after reset, and again after each init_start
-      if (dfi_i.init_start && !init_start_q) begin
-        init_done  = 1'b0;
-        init_timer = 0;
-      end
-      init_start_q = dfi_i.init_start;
-      if (!init_done) begin
-        init_timer++;
-        if (init_timer >= InitCycles) init_done = 1'b1;
-      end
-      drive.init_complete     = init_done;
-
-      // Controller update and low power, acknowledged after AckCycles
-      ctrlupd_timer           = dfi_i.ctrlupd_req ? ctrlupd_timer + 1 : 0;
-      lp_timer                = dfi_i.lp_ctrl_req ? lp_timer + 1 : 0;
-      drive.ctrlupd_ack       = (ctrlupd_timer > AckCycles);
-      drive.lp_ctrl_ack       = (lp_timer > AckCycles);
-
-      // PHY requests
-      drive.phyupd_req        = phyupd_req;
-      drive.phyupd_type       = phyupd_type;
-      drive.phymstr_req       = phymstr_req;
-      drive.phymstr_cs_state  = phymstr_cs_state;
-      drive.phymstr_state_sel = phymstr_state_sel;
-      drive.phymstr_type      = phymstr_type;
+      drive_read_data(next, drive);
+      drive_control(drive);
 
       dfi_o <= drive;
     end
