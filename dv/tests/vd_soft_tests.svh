@@ -208,9 +208,6 @@ task automatic soft_random_burst(int unsigned port, bit write, soft_region_t reg
   else soft_read(port, id, addr, len, size, burst, qos);
 endtask
 
-int unsigned soft_busy;
-bit          soft_stop;
-
 // Bursts posted to a port's model and not yet answered
 function automatic int unsigned port_pending(int unsigned port);
   case (port)
