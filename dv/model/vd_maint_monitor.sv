@@ -48,6 +48,7 @@ module vd_maint_monitor
   bit              next_valid = 1'b0;
   bit              have_cfg = 1'b0;
   bit              ready = 1'b0;  // DRAM initialised, maintenance may run
+  logic [NumRanks-1:0] cke_low = '0;  // ranks the init player left with CKE low
   longint unsigned ready_cycle = 0;
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
@@ -158,6 +159,7 @@ module vd_maint_monitor
     lp_ack_seen         = 1'b0;
     have_cfg            = 1'b0;
     ready               = 1'b0;
+    cke_low             = '0;
     origin_known        = 1'b0;
   endfunction
 
@@ -213,6 +215,11 @@ module vd_maint_monitor
     cfg        = c;
     have_cfg   = 1'b1;
     next_valid = 1'b0;
+  endfunction
+
+  // STATUS.CKE_LOW as read after the init player: these ranks take no command
+  function automatic void set_cke_low(logic [NumRanks-1:0] ranks);
+    cke_low = ranks;
   endfunction
 
   // STATUS.INIT_DONE seen: refresh, update slot and power management run
@@ -272,6 +279,7 @@ module vd_maint_monitor
 
   function automatic void record(int rank, cmd_e kind, int phase);
     bit scrub;
+    if (cke_low[rank]) fail($sformatf("%s to rank %0d, which the init player left with CKE low", kind.name(), rank));
     scrub        = is_normal(kind) && in_scrub[rank];
     last_command = cycle;
     command_seen = 1'b1;
@@ -1168,7 +1176,7 @@ module vd_maint_monitor
     // A soft rank out of self-refresh takes at least one REF per frame
     if (cfg.refresh.ref_en) begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (cfg.rank_hard[r]) continue;
+        if (cfg.rank_hard[r] || cke_low[r]) continue;
         for (longint f = first_frame; f <= last_frame; f++) begin
           longint lo;
           longint hi;

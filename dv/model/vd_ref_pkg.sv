@@ -947,14 +947,16 @@ package vd_ref_pkg;
         cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4) : 0);
   endfunction
 
-  // Code a commit of this shadow configuration returns
-  function automatic commit_code_e expected_commit(cfg_t cfg);
+  // Code a commit of this shadow configuration returns, with STATUS.CKE_LOW
+  // as the init player left it
+  function automatic commit_code_e expected_commit(cfg_t cfg, logic [NumRanks-1:0] cke_low = '0);
     bit overlap;
     bit groups;
     bit roles;
     bit timing;
     bit scrub_fit;
     bit budget;
+    logic [NumRanks-1:0] used;
 
     overlap = 1'b0;
     groups  = 1'b0;
@@ -1018,12 +1020,26 @@ package vd_ref_pkg;
       end
     end
 
+    // A rank left with CKE low is used by its role or by an enabled port
+    used = cfg.rank_hard;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!cfg.port[p].enable) continue;
+      if (cfg.port[p].hard) begin
+        used[cfg.port[p].rank] = 1'b1;
+      end else begin
+        for (int n = 0; n < (1 << cfg.soft_map.rank_bits) && n < NumRanks; n++) begin
+          used[cfg.soft_map.rank_tbl[n]] = 1'b1;
+        end
+      end
+    end
+
     if (overlap) return CommitOverlap;
     if (groups) return CommitBankGroups;
     if (roles) return CommitRoleMismatch;
     if (timing) return CommitTimingRel;
     if (scrub_fit) return CommitScrubFit;
     if (budget) return CommitPdBudget;
+    if ((used & cke_low) != '0) return CommitCkeLow;
     return CommitOk;
   endfunction
 
@@ -1463,7 +1479,7 @@ package vd_ref_pkg;
     timing_t      t;
     t = cfg.timing;
     b = bound_terms(cfg, 0);
-    return max2(t.rp, 12) + max2(t.rcd, 8) + int'(t.cl) + int'(t.wr) + 4 * b.t_rmw + 2 * b.w_pa +
+    return max2(t.rp, 12) + max2(t.rcd, 12) + int'(t.cl) + int'(t.wr) + 4 * b.t_rmw + 2 * b.w_pa +
         2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr + 10;
   endfunction
 

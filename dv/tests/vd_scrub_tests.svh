@@ -12,6 +12,7 @@ task automatic scrub_tests(input string name, output bit found);
     "scrub_ue":              test_scrub_errors(1'b1);
     "scrub_rewrite_hazard":  test_scrub_rewrite_hazard();
     "scrub_hard_bound":      test_scrub_hard_bound();
+    "scrub_fit_boundary":    test_scrub_fit_boundary();
     "ctrlupd_timeout":       test_ctrlupd_timeout();
     "refresh_close_request": test_refresh_close_request();
     default:                 found = 1'b0;
@@ -827,4 +828,40 @@ task automatic test_scrub_hard_bound();
   test_check(pde > 0, "no power-down entry of a hard rank under the traffic");
   check_max_latency();
   check_counters();
+endtask
+
+// ===========================================================================
+// scrub_fit_boundary: a refresh slot of W and of W + 1 cycles
+// ===========================================================================
+// The slot with one scrub line is made one cycle longer than the window,
+// then exactly as long, with the budget of rank 1 short so that the second
+// commit is refused either way and the active configuration stays.
+task automatic test_scrub_fit_boundary();
+  cfg_t good;
+  cfg_t bad;
+
+  good = make_cfg("h4");
+  start_watchdog(100000);
+  bring_up(good);
+  shadow_cfg = good;
+  reg_write(RegIrqEnable, 32'(1) << IrqCommit);
+
+  bad = good;
+  bad.refresh.ref_en = 1'b1;
+  bad.refresh.scrub_en = 1'b1;
+  bad.refresh.scrub_count = 4'd1;
+  bad.timing.refi = 16'(32 * (refresh_slot_need(bad, 0) - 1));
+  $display("scrub_fit_boundary: T_line %0d nCK, slot %0d cycles, W %0d", scrub_line_time(bad),
+           refresh_slot_need(bad, 0), frame_window(bad));
+  refuse("slot one cycle over the window", bad, ScrubEnable ? CommitScrubFit : CommitOk);
+
+  bad = good;
+  bad.refresh.ref_en = 1'b1;
+  bad.refresh.scrub_en = 1'b1;
+  bad.refresh.scrub_count = 4'd1;
+  bad.pwr.pd_en[1] = 1'b1;
+  bad.pwr.hard_bound[1] = 16'd100;
+  bad.pwr.hard_budget[1] = 16'd100;
+  bad.timing.refi = 16'(32 * refresh_slot_need(bad, 1));
+  refuse("slot of exactly the window, budget short", bad, CommitPdBudget);
 endtask

@@ -818,7 +818,8 @@ endtask
 // commit_refused: every refusal code
 // ===========================================================================
 // Shadow registers as last written, so each case writes only what it changes
-cfg_t shadow_cfg;
+cfg_t                shadow_cfg;
+logic [NumRanks-1:0] status_cke_low = '0;
 
 task automatic program_changes(cfg_t cfg);
   reg_write_t old_list[$];
@@ -836,9 +837,9 @@ longint unsigned refusal_limit = longint'(11 * PclkPeriod / ClkPeriod) + 10 + 50
 
 task automatic refuse(string what, cfg_t bad, commit_code_e want);
   commit_code_e code;
-  test_check(
-      expected_commit(bad) == want, $sformatf(
-      "%s: model gives code %0d, the case is written for %0d", what, expected_commit(bad), want));
+  test_check(expected_commit(bad, status_cke_low) == want, $sformatf(
+             "%s: model gives code %0d, the case is written for %0d", what,
+             expected_commit(bad, status_cke_low), want));
   program_changes(bad);
   irq_at = 0;
   fork
@@ -851,6 +852,7 @@ task automatic refuse(string what, cfg_t bad, commit_code_e want);
   $display("commit_refused: %s: code %0d, expected %0d", what, code, want);
   test_check(code == want, $sformatf("%s: commit returned %0d, expected %0d", what, code, want));
 
+
   // The COMMIT write ends within 11 pclk and 10 clk cycles, and the check
   // within 50 more, so the interrupt rises soon after
   test_check(irq_at > commit_lo && irq_at - commit_lo <= refusal_limit, $sformatf(
@@ -860,10 +862,101 @@ task automatic refuse(string what, cfg_t bad, commit_code_e want);
              refusal_limit
              ));
 
+  // A wrong acceptance is undone at once, so the cases after it still run
+  // on the configuration the checkers know
+  if (code == CommitOk) begin
+    program_changes(active_cfg);
+    commit(code);
+  end
+
   // The active configuration still carries traffic
   write_line(0, 8'h00, port_cell(0, 0, 1, 0));
   read_line(0, 8'h01, port_cell(0, 0, 1, 0));
   axi_wait(0, 5000);
+endtask
+
+// ===========================================================================
+// CKE left low by the init player
+// ===========================================================================
+// The table raises CKE on ranks 0 to 2 only, and every command entry spares
+// rank 3. A configuration that uses rank 3 is refused with CkeLow, and one
+// that leaves it out runs refresh on the other ranks with no command to it.
+task automatic refuse_cke_low();
+  cfg_t        spare;
+  cfg_t        bad;
+  logic [31:0] word0 [$];
+  logic [31:0] word1 [$];
+  logic [31:0] value;
+
+  spare = make_cfg("h4");
+  spare.rank_hard[3] = 1'b0;
+  spare.port[6].enable = 1'b0;
+  spare.port[7].enable = 1'b0;
+  spare.refresh.ref_en = 1'b1;
+  spare.refresh.zq_en = 1'b1;
+
+  reset_both();
+  u_sb.model.set_cfg('0);
+  u_phy.set_timing(spare.timing);
+  u_phy.set_dfi(spare.dfi);
+  u_phy.g_rank[0].u_dram.require_init();
+  u_phy.g_rank[1].u_dram.require_init();
+  u_phy.g_rank[2].u_dram.require_init();
+  u_phy.g_rank[3].u_dram.start_initialised();
+  program_cfg(spare);
+  shadow_cfg = spare;
+  commit_expect(spare, CommitOk);
+  init_case(word0, word1);
+  foreach (word0[e]) begin
+    if (word0[e][2:0] != 0 && word0[e][7:4] == 4'hF) word0[e][7:4] = 4'b0111;
+    reg_write(RegInitTable + 16'(8 * e), word0[e]);
+    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
+  end
+  reg_write(RegCtrl, 32'(1) << CtrlInitStart);
+  for (int i = 0; i < 2000; i++) begin
+    reg_read(RegStatus, value);
+    if (value[2]) break;
+  end
+  test_check(value[2] && !value[1], $sformatf("STATUS %08h at the end of the init", value));
+  test_check(value[11:8] == 4'b1000, $sformatf("STATUS.CKE_LOW %04b, expected 1000", value[11:8]));
+  status_cke_low = value[11:8];
+  u_maint.set_cke_low(4'b1000);
+  u_maint.set_ready();
+  reg_write(RegIrqStatus, 32'h3F);
+  reg_write(RegIrqEnable, 32'(1) << IrqCommit);
+
+  bad = spare;
+  bad.rank_hard[3] = 1'b1;
+  test_check(expected_commit(bad, 4'b1000) == CommitCkeLow, "model does not refuse a hard rank 3");
+  refuse("rank 3 hard with CKE low", bad, CommitCkeLow);
+
+  bad = make_cfg("h4");
+  bad.refresh = spare.refresh;
+  test_check(expected_commit(bad, 4'b1000) == CommitCkeLow, "model does not refuse ports on rank 3");
+  refuse("hard ports on rank 3 with CKE low", bad, CommitCkeLow);
+
+  bad = spare;
+  bad.port[7].enable = 1'b1;
+  bad.port[7].hard = 1'b0;
+  bad.soft_map.rank_bits = 2'd0;
+  bad.soft_map.rank_tbl = 8'b11_11_11_11;
+  test_check(expected_commit(bad, 4'b1000) == CommitCkeLow, "model does not refuse a soft port on rank 3");
+  refuse("soft port on rank 3 with CKE low", bad, CommitCkeLow);
+
+  bad.timing.cl = bad.timing.cwl + bad.timing.rtr + 1;
+  refuse("CKE low and timing, lowest code", bad, CommitTimingRel);
+
+  // A commit that leaves rank 3 out passes it by, and so does refresh
+  spare.refresh.zq_interval = 8'd2;
+  program_changes(spare);
+  commit_expect(spare, CommitOk);
+  preload_all(1, 8);
+  traffic_all(40, 1, 8);
+  repeat (2 * 8 * frame_window(spare)) @(posedge clk);
+  for (int r = 0; r < 3; r++) begin
+    test_check(u_maint.commands(r, CmdRef) >= 2, $sformatf(
+               "rank %0d took %0d REF in two frames", r, u_maint.commands(r, CmdRef)));
+  end
 endtask
 
 task automatic test_commit_refused();
@@ -945,6 +1038,28 @@ task automatic test_commit_refused();
   bad.port[1].bank_tbl = good.port[0].bank_tbl;
   bad.timing.cl = bad.timing.cwl + bad.timing.rtr + 2;
   refuse("overlap and timing, lowest code", bad, CommitOverlap);
+
+  // Refresh slots, scrub lines included, against the window W
+  bad = good;
+  bad.refresh.ref_en = 1'b1;
+  bad.refresh.scrub_en = 1'b1;
+  bad.refresh.scrub_count = 4'd2;
+  refuse("two scrub lines over the window", bad, CommitScrubFit);
+
+  bad = good;
+  bad.refresh.ref_en = 1'b1;
+  bad.refresh.zq_en = 1'b1;
+  bad.timing.refi = 16'(32 * (refresh_slot_need(bad, 0) - 1));
+  refuse("slot without scrub over the window", bad, CommitScrubFit);
+
+  bad = good;
+  bad.refresh.ref_en = 1'b1;
+  bad.refresh.scrub_en = 1'b1;
+  bad.refresh.scrub_count = 4'd2;
+  bad.pwr.pd_en[1] = 1'b1;
+  bad.pwr.hard_bound[1] = 16'd100;
+  bad.pwr.hard_budget[1] = 16'd100;
+  refuse("scrub over the window and budget short, lowest code", bad, CommitScrubFit);
 
   // The check compares pairs of ports, so every pair gets an overlap of its
   // own: equal windows on each pair, a shared bank on each pair of one rank
@@ -1038,6 +1153,9 @@ task automatic test_commit_refused();
   write_line(3, 8'h00, port_cell(3, 0, 0, 0));
   read_line(3, 8'h01, port_cell(3, 0, 0, 0));
   axi_wait(3, 5000);
+  check_max_latency();
+
+  refuse_cke_low();
 endtask
 
 // ===========================================================================
