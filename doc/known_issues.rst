@@ -26,16 +26,17 @@ The table lists the tests that fail on the current design.
        With some random starts the rank in turn waits on its own
        write-to-read time while no other rank has a CAS ready, and the bus
        idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
-   * - ``pd_slot`` seed 1, full build
-     - A PDE is decided in the first cycle of a hard rank's refresh slot
-       (rank 2, cycle 3768) and undone by a PDX two cycles later. The
-       specification keeps power-down out of the slot. The power unit
-       decides its entry from the hold of the previous cycle.
-   * - ``self_refresh`` seed 1, full build
-     - The REF that precedes the SRE of soft rank 3 falls 359 nCK after the
-       slot REF of rank 1 (nCK 45432 and 45791, tRFC 560). The requirements
-       let no two ranks refresh together. The self-refresh entry places its
-       REF outside the rank's own refresh window.
+   * - ``scrub_rewrite_hazard`` seed 1, ``scrub_hard_bound`` seeds 1 and
+       2, full build
+     - Normal commands of a hard rank resume before the end of its refresh
+       slot with scrub lines (rank 0 ACT in cycle 3624 of
+       ``scrub_hard_bound``, 26 cycles early with two lines). The slot is
+       sized with 558 nCK per scrub line, the value in the table of section
+       14.8, while the T_line formula and text of section 15.2 give 612 nCK.
+   * - ``scrub_fit_boundary`` seed 1, full build
+     - A commit whose slot with one scrub line is one cycle longer than W
+       by the T_line of section 15.2 is accepted. The commit check uses the
+       same 558 nCK per line.
 
 1.2 Missed targets
 ------------------
@@ -81,10 +82,6 @@ The table lists the parts of the specification that this release lacks.
      - Built with its own bench (``unit_soft``, in CI) but not connected in
        vd_ddrc. A line from a soft port is never accepted, so traffic to a
        soft port stalls.
-   * - Patrol scrubber
-     - Built in vd_dp with its own bench (``unit_dp``, in CI) but not started
-       at the top level. The refresh slot has no scrub start or stop yet, is
-       sized for no scrub lines, and the ScrubFit commit check is absent.
    * - Coverage and formal in CI
      - Not yet in CI, because the soft scheduler does not run at the top
        level. The SymbiYosys setup in ``formal/`` was run by hand: command
@@ -105,21 +102,9 @@ The table lists faults found by reading the design that no test shows yet.
 
    * - Item
      - Reason
-   * - Refresh slot longer than its window
-     - A timing set whose refresh slot exceeds W = tREFI / 32 is not refused
-       at commit. vd_ref clips the slot and a REF or ZQCS can be lost; only
-       a simulation assertion catches it.
-   * - Update slot during DFI low power
-     - The update slot does not wait for the DFI low-power exit. Firmware
-       must keep LP_WAKEUP_CYCLES below 14 when LP_EN and UPD_SLOT are both
-       set.
    * - Soft refresh credit in self-refresh
      - The soft-rank refresh credit drifts towards -8 while the rank is in
        self-refresh. Harmless while the soft scheduler is not connected.
-   * - Rank without a CKE entry in the init table
-     - Refresh and commit requests reach a rank whose CKE the table never
-       raised, and a commit then hangs. The specification requires a CKE
-       entry for every rank.
    * - Complete-bound table for writes
      - Section 12.6 of the specification lists open and close writes without
        the self-refresh PHY-master term X_sr (883 and 918 cycles), while its

@@ -26,6 +26,8 @@ module vd_maint_monitor
   localparam int GrantDrop = 3;  // request drop to grant fall, cycles
   localparam int LpQuietReq = 8;  // first cycle low of the request to a command
   localparam int LpQuietAck = 7;  // last acknowledge cycle to a command
+  localparam int LpGrantReq = 5;  // first cycle low of the request to a grant
+  localparam int LpGrantAck = 4;  // last acknowledge cycle to a grant
   localparam int MaxReport = 20;
 
   typedef struct {
@@ -542,6 +544,9 @@ module vd_maint_monitor
     high = {dfi_i.phymstr_ack, dfi_i.phyupd_ack, dfi_i.ctrlupd_req};
     if ($countones(high) > 1) fail($sformatf("%0d update grants high together", $countones(high)));
     if (high != '0 && command_now) fail("command on the DFI while an update grant is high");
+    if (high != '0 && (dfi_i.lp_ctrl_req || phy_i.lp_ctrl_ack)) begin
+      fail("update grant high during the DFI low-power handshake");
+    end
 
     for (int k = 0; k < 3; k++) begin
       if (high[k] && !grant_q[k]) begin
@@ -556,6 +561,14 @@ module vd_maint_monitor
         };
         if (had_before && previous + 3 > cycle) begin
           fail($sformatf("update grant %0d rises %0d cycles after a command", k, cycle - previous));
+        end
+        if (lp_fell && cycle < lp_fall + LpGrantReq) begin
+          fail($sformatf("update grant %0d rises %0d cycles after dfi_lp_ctrl_req fell", k,
+                         cycle - lp_fall));
+        end
+        if (lp_ack_seen && cycle < lp_ack_last + LpGrantAck) begin
+          fail($sformatf("update grant %0d rises %0d cycles after dfi_lp_ctrl_ack was last high",
+                         k, cycle - lp_ack_last));
         end
         if (k == GrantPhyUpd && !(phyupd_req_q && phyupd_req_q2)) begin
           fail("phyupd_ack rises without a PHY update request");

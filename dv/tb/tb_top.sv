@@ -147,6 +147,19 @@ module tb_top;
         && ctrlupd_high < 1 + ctrlupd_ack_cycles;
   end
 
+  // ---------------------------------------------------------------------------
+  // Low-power acknowledge
+  // ---------------------------------------------------------------------------
+  // The PHY model drops its acknowledge with the request. A test can keep it
+  // high for lp_ack_hold more cycles, as a PHY that takes time to wake up.
+  int unsigned lp_ack_hold = 0;
+  int unsigned lp_ack_left = 0;
+
+  always @(posedge clk) begin
+    if (phy_dfi.lp_ctrl_ack) lp_ack_left <= lp_ack_hold;
+    else if (lp_ack_left != 0) lp_ack_left <= lp_ack_left - 1;
+  end
+
   always @* begin
     dfi_in = phy_dfi;
     case (ctrlupd_ack_mode)
@@ -154,6 +167,7 @@ module tb_top;
       CtrlupdAckPulse: dfi_in.ctrlupd_ack = ctrlupd_pulse;
       default:         ;
     endcase
+    if (lp_ack_left != 0) dfi_in.lp_ctrl_ack = 1'b1;
   end
 
   // ===========================================================================

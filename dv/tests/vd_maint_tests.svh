@@ -514,7 +514,7 @@ task automatic phy_request(bit master, logic [NumRanks-1:0] ranks, bit self_refr
 endtask
 
 // With power set, every rank may also power down and the slots must end the
-// DFI low-power handshake (pd_slot). BUILD=min runs with REF_EN clear,
+// DFI low-power handshake and wait for the PHY to wake up (pd_slot). BUILD=min runs with REF_EN clear,
 // because the update slot opens whatever REF_EN says.
 task automatic test_update_slot(bit power);
   cfg_t        cfg;
@@ -523,21 +523,26 @@ task automatic test_update_slot(bit power);
   longint      rise_master;
   longint      sre;
 
-  cfg                = maint_cfg("h3s1", 256, 1'b1, 256);
+  // With power, the window leaves room after the refresh slot of rank 0 for
+  // every rank to power down before the update slot
+  cfg                = maint_cfg("h3s1", power ? 512 : 256, 1'b1, 256);
   cfg.refresh.ref_en = SelfRefresh;
   if (power) begin
     cfg.pwr.pd_en            = 4'b1111;
     cfg.pwr.pd_idle          = 16'd64;
     cfg.pwr.lp_en            = 1'b1;
-    cfg.pwr.lp_wakeup        = 4'h3;
-    cfg.pwr.lp_wakeup_cycles = 8'd4;
+    cfg.pwr.lp_wakeup        = 4'h9;
+    cfg.pwr.lp_wakeup_cycles = 8'd30;
     set_pd_budget(cfg);
   end
   frame = 8 * frame_window(cfg);
   start_watchdog(100000);
   check_frame_condition(cfg);
-  test_check(cfg.pwr.lp_wakeup_cycles < update_drain(cfg), "LP_WAKEUP_CYCLES not below D_upd");
   bring_up(cfg);
+
+  // The PHY keeps its low-power acknowledge for most of LP_WAKEUP_CYCLES,
+  // longer than the drain D_upd of an update slot
+  if (power) lp_ack_hold = cfg.pwr.lp_wakeup_cycles - 2;
   preload_all(1, 8);
   start_background(8'b0011_1111, 1, 8);
   wait_until(now_cycle + frame);
@@ -607,11 +612,29 @@ task automatic test_update_slot(bit power);
   stop_background();
   if (power) begin
     int unsigned spans;
-    spans = u_maint.lp_spans.size();
+    int unsigned grants;
+    int unsigned woken;
+    spans  = u_maint.lp_spans.size();
+    grants = u_maint.grants.size();
     wait_until(now_cycle + 3 * frame);
     $display("update_slot: %0d DFI low-power requests while idle", u_maint.lp_spans.size() - spans);
     test_check(u_maint.lp_spans.size() >= spans + 3,
                "no DFI low-power request after each update slot");
+
+    // Grants that waited for the PHY to wake up beyond the slot's drain
+    woken = 0;
+    for (int i = grants; i < u_maint.grants.size(); i++) begin
+      longint w;
+      w = window_start(longint'(u_maint.grants[i].rise));
+      foreach (u_maint.lp_spans[k]) begin
+        if (u_maint.lp_spans[k].fall > w && u_maint.lp_spans[k].fall < u_maint.grants[i].rise
+            && longint'(u_maint.grants[i].rise) > w + update_drain(cfg) + 3) begin
+          woken++;
+        end
+      end
+    end
+    $display("update_slot: %0d grants waited for the low-power exit", woken);
+    test_check(woken > 0, "no update grant waited for the PHY to leave low power");
   end
   check_max_latency();
 endtask
