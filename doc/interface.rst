@@ -25,11 +25,11 @@ of one BL8 burst, and fills the data bus for one cycle.
 
 This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
-and read-modify-write, the DFI block and the registers), refresh with ZQ
-calibration and the DFI update slot, power management and the init table
-player (section 14). The soft scheduler and the patrol scrubber are not
-present, and section 15 gives their behaviour for the releases that add
-them.
+and read-modify-write, the DFI block and the registers), the soft scheduler
+(section 15), refresh with ZQ calibration and the DFI update slot, power
+management and the init table player (section 14). The patrol scrubber is
+not present, and section 16 gives its behaviour for the release that adds
+it.
 
 1.1 Build options
 -----------------
@@ -475,9 +475,8 @@ read may pass a write that still waits for its data. While a commit runs
 sends no new line to the back end.
 
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
-answers each line with DECERR, without a DRAM access. In this release no
-soft rank is served, so a soft port's lines inside its window are held and
-its transactions do not complete (section 15.1).
+answers each line with DECERR, without a DRAM access. A soft port's line
+waits at its address map until the soft scheduler takes it (section 15.1).
 
 4.4 Responses
 -------------
@@ -648,8 +647,11 @@ address or resource, or states that the order is free.
    * - A hard and a soft port, one DRAM location
      - Cannot happen. Soft ports reach only soft ranks.
    * - Two soft ports, one line
-     - Served in the order the lines reach the soft scheduler's pool. Each
-       line access is atomic (not in this release).
+     - Served in the order the lines reach the soft scheduler's pool, and
+       each line access is atomic. An access is ordered after every access of
+       the other port to the line whose response (B, or the last R beat) was
+       sent before its own AW or AR was accepted. The order of overlapping
+       accesses is free (section 15.5).
    * - Write, then read of the same bytes, AR accepted after the write's B,
        any port
      - The read returns the written data.
@@ -702,8 +704,8 @@ writing them and are part of the specification: a candidate whose entry issued
 in the previous cycle is dropped and the second candidate stands in (without
 it the pool model issues a freed entry), and a candidate is never taken from
 an entry that was free at the start of the cycle in which the candidates were
-registered. Both apply to the soft scheduler, which is not in this release;
-its planned test is ``soft_back_to_back``.
+registered. Both are built into the soft scheduler (section 15.2), and
+``soft_back_to_back`` is their test.
 
 7 Error cases
 =============
@@ -1298,7 +1300,7 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 15.1).
+scheduler (section 15.2).
 
 11.4 Level 2 CAS
 ----------------
@@ -1834,8 +1836,7 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - No hard request over its bound
      - Each hard request of each test is checked against its type's bound
        (section 12), with refresh, the update slot and power-down active,
-       and with both soft ports saturating rank 3 once the soft scheduler is
-       built.
+       and with both soft ports saturating rank 3.
    * - 2 Backlogged ranks
      - Utilization at least 0.95 x 4 / (4 + tRTR), 0.633 with tRTR = 2
      - Four hard ranks of two ports, every port issuing open requests that
@@ -1848,12 +1849,23 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - Soft ports idle 90 percent of the time. Residency is the share of nCK
        with cke low on the soft rank. A register load counts when a wide
        data register of a port or of the ECC pipeline takes new data in a
-       cycle without a transfer. The soft traffic needs the soft scheduler
-       (section 15.1).
+       cycle without a transfer. Map h3s1 with PD_EN[3] set, PD_IDLE 0,
+       REF_EN set and the settings of section 15.6. Ports 6 and 7 each start
+       a sequential 1 KiB INCR burst (32 beats of 32 bytes), a write with
+       probability 0.3, every 352 cycles, both in the same cycle. Measured
+       over 16 frames after the first 8, so that the refresh credit has
+       settled.
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Needs the soft scheduler (section 15.1).
+       Peak is one line per cycle. Map h3s1 with REF_EN set, hard ports idle
+       and the settings of section 15.6. Ports 6 and 7 each run a read
+       stream and a write stream of sequential 1 KiB INCR bursts, picking a
+       write for each burst with probability 0.3 and keeping enough bursts
+       outstanding that neither port waits for its manager. The four streams
+       start at distinct rows in bank groups 0 to 3 of rank 3. Utilization
+       is the number of rank-3 CAS commands over a window of at least 3000
+       cycles after the first 300.
 
 14 Refresh, power and initialisation
 ====================================
@@ -1945,9 +1957,8 @@ this window, is at least 8, or when the rank is not busy and the credit is
 above -8. Ranks with a credit of 8 or more go first, and the slot goes to the
 first wanting rank from rank floor(n / 2) upward for window n, wrapping from
 rank 3 to rank 0. A soft rank therefore never has more than eight refreshes
-postponed, and runs up to eight ahead while it is not busy. In this release no
-soft rank is busy, so a soft rank takes every slot offered to it until it is
-eight ahead, and then one slot per frame.
+postponed, and runs up to eight ahead while it is not busy. A soft rank is
+busy while the soft scheduler's pool holds a line of it (section 15.1).
 
 14.3 Update slot
 ----------------
@@ -2020,9 +2031,11 @@ ends the DFI low-power handshake (section 14.6).
 
 With PD_EN[r] set, rank r enters power-down once it has been idle for
 PD_IDLE cycles, and the DRAM takes precharge or active power-down from its
-bank state. The rank is idle while no request of a hard port of the rank
-waits at the port's address map or in the front end, and none of its normal
-commands is decided. A PDE is decided no earlier than PD_IDLE + 4 cycles
+bank state. The rank is idle while none of its normal commands is decided
+and no request waits for it: for a hard rank, no request of one of its ports
+at the port's address map or in the front end, and for a soft rank, no soft
+port's line for it at an address map and no line of it in the soft
+scheduler's pool. A PDE is decided no earlier than PD_IDLE + 4 cycles
 after the last normal command of the rank, and never while a refresh or
 update slot, the init player or a commit holds the rank or has a command for
 it. The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
@@ -2151,28 +2164,190 @@ This release has the limitations below.
   and relies on the refresh slots for it. REF_EN must be set whenever the PHY
   may ask for self-refresh.
 
-15 Units not in this release
+15 Soft scheduler
+=================
+
+Every soft rank is served by one soft scheduler, which holds a single pool of
+32 line requests shared by all soft ranks. The pool chooses the commands of
+each soft rank and offers them to level 2 in place of the level 3 queues of a
+hard rank (section 11.3). Rank 3 of map h3s1 and ranks 2 and 3 of a map with
+two soft ranks are served alike. The full build reorders the pool, and
+BUILD=min serves each soft rank in arrival order from the same pool (section
+15.4). Settings are taken from the SOFT register (section 8.6.9).
+
+15.1 Pool
+---------
+
+The address maps of the soft ports offer their lines to the pool, which
+takes at most one line per cycle, round-robin over the soft ports with a line
+waiting, starting after the port it took last. A line is taken only when the
+pool has a free entry for it besides the line taken in the previous cycle. A
+partial write is taken only when one of the shared RMW entries 8 to 15 is
+free, and it holds that entry until its write is decided or withdrawn, so
+soft partial writes cannot delay a hard one. A line
+that is not taken waits at its map and does not stop the other soft ports.
+
+An entry leaves the pool when its CAS is decided, or for a partial write when
+its write is decided or its RMW read is found uncorrectable or lost (section
+7). A partial write issues its RMW read, waits until the data path has stored
+the old line and then issues its write.
+
+A soft rank has work while the pool holds a line of it or a soft port's line
+for it waits at an address map. Work keeps the rank out of power-down and
+brings it out of power-down or self-refresh (sections 14.4 and 14.5). A soft
+rank with a line in the pool is busy for its refresh credit (section 14.2). A
+commit waits until the pool is empty (section 8.4).
+
+15.2 Candidates
+---------------
+
+Each cycle the scheduler offers each soft rank up to two CAS candidates and
+two PRE or ACT candidates, all of them active (section 11.2), in priority
+order. They are chosen one cycle ahead from the pool as it stood at the start
+of that cycle. A CAS candidate is a line whose row is open and whose tRCD has
+passed. A line whose bank is precharged offers an ACT, and one whose bank has
+another row open offers a PRE.
+
+A candidate whose line had a command decided in the previous cycle, or whose
+bank took a PRE, ACT or PREA in the previous cycle, is dropped, and the next
+candidate stands in. A candidate is never taken from an entry that was free at
+the start of the cycle in which the candidates were chosen. A soft rank can
+therefore have CAS commands decided in consecutive cycles, tCCD_S apart when
+the two lines are in different bank groups. When a soft rank keeps its turn
+(section 11.4), its next CAS is the candidate it offered second, which is not
+a read behind a write.
+
+The scheduler recognises its own CAS commands by rank, port, buffer slot and
+direction. A CAS of a hard requestor or of the patrol scrubber does not change
+the pool, while every PRE, ACT and PREA of a soft rank, whatever its source,
+updates the open rows the pool sees.
+
+15.3 Order of service
+---------------------
+
+In the full build the candidates of a soft rank follow the priority below,
+from first to last. Each step decides only between lines that the previous
+steps leave equal.
+
+.. list-table:: Soft priority
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Step
+     - Rule
+   * - 1
+     - Aged lines go first, oldest first.
+   * - 2
+     - The write of a partial write whose old line is stored goes next.
+   * - 3
+     - A line in another bank group than the rank's CAS decided in the
+       previous cycle goes first, so consecutive CAS commands meet tCCD_S.
+   * - 4
+     - The higher QoS level goes first.
+   * - 5
+     - The older line goes first.
+
+Row hits go first because only a line whose row is open can offer a CAS. A
+PRE is offered only when no line that hits the open row of its bank can go on,
+where a younger hit counts only while the line asking for the PRE is not
+aged.
+
+A line waiting for its first CAS (the RMW read of a partial write) is passed
+when a younger line of its rank has a CAS decided. A line is never passed more
+than AGE_CAP times. It becomes aged once it has been passed AGE_CAP - 4 times,
+or on arrival when AGE_CAP is 4 or less, because up to four younger CAS
+commands may already be on their way. While an aged line cannot take its CAS,
+no younger line of its rank is offered a CAS, PRE or ACT. With AGE_CAP 0, the
+reset value, no line is passed, and the first CAS commands of each soft rank
+are decided in arrival order.
+
+A line starts with the AxQOS value of its burst and gains one level every
+QOS_AGE cycles, up to level 15. With QOS_AGE 0 the level stays.
+
+With WR_HIGH above zero each soft rank batches its writes. A drain starts
+when the pool holds WR_HIGH or more writes of the rank and ends when it holds
+WR_LOW or fewer, where a partial write counts as a write from its arrival to
+its write. Outside a drain the writes of the rank are held while one of its
+reads waits, and during a drain its reads are held while one of its writes
+waits. Aged lines and the write of a partial write whose old line is stored
+are never held. WR_LOW must be below WR_HIGH. With WR_HIGH 0 nothing is held.
+
+15.4 BUILD=min
+--------------
+
+BUILD=min uses the same pool without reordering. The CAS commands of each
+soft rank are decided in the order in which its lines reached the pool, and
+no CAS of a younger line is decided between the RMW read and the write of a
+partial write. The second oldest line of a rank may open its row while the
+oldest waits, when the two are in different banks. The SOFT register has no
+effect.
+
+15.5 Ordering at the ports
+--------------------------
+
+Accesses to one line are performed in the order in which they reached the
+pool, in both builds. A partial write is atomic, and no access to its line
+comes between its RMW read and its write. The rules that follow at the ports
+are given below. Responses of one ID keep acceptance order (section 4.4).
+
+.. list-table:: Soft ordering at the ports
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - One port, two writes to one line
+     - The write whose AW was accepted later leaves the final value.
+   * - One port, a read and a write of one line
+     - The read sees the write when the write's B was sent before the AR
+       was accepted. Otherwise it sees all of the line before the write or
+       all of it after.
+   * - Two ports, two accesses to one line
+     - An access sees, or overwrites, every access of the other port whose
+       response (B, or the last R beat) was sent before its own AW or AR was
+       accepted.
+   * - Two ports, overlapping writes to one line
+     - Free. The write that reached the pool later leaves the final value,
+       and a later read returns all of one of them for each line.
+   * - Lines at different addresses
+     - Free, across ports, IDs and directions.
+
+The message and pool models of section 6.1 check these rules with two ports.
+
+15.6 Settings
+-------------
+
+SOFT resets to zero, which serves each soft rank in arrival order without
+write batching. Targets 3 and 4 (section 13) are measured with the settings
+below.
+
+.. list-table:: SOFT settings of the targets
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Value
+     - Effect
+   * - AGE_CAP
+     - 64
+     - A line may be passed by 64 younger lines
+   * - WR_HIGH
+     - 14
+     - Drain starts at 14 writes of the rank
+   * - WR_LOW
+     - 6
+     - Drain ends at 6 writes of the rank
+   * - QOS_AGE
+     - 0
+     - No QoS aging
+
+16 Units not in this release
 ============================
 
-The units below are not present in this release. Their interfaces are in
-place and tied idle, and their externally visible behaviour is fixed here.
+The unit below is not present in this release. Its interface is in place and
+tied idle, and its externally visible behaviour is fixed here.
 
-15.1 Soft scheduler
--------------------
-
-Each soft rank gets a pool of 32 line requests filled at one line per cycle,
-round-robin among the soft ports. The scheduler prefers row hits, but no
-request is passed by more than AGE_CAP younger hits. Writes are held and
-drained between the WR_HIGH and WR_LOW watermarks, and AxQOS orders requests,
-with one level gained every QOS_AGE cycles of waiting. Accesses to one line
-keep their arrival order, and a partial write holds its line from its RMW
-read to its write. The scheduler offers level 2 only active candidates. When
-a soft rank keeps its turn (section 11.4), its next CAS is the candidate it
-offered second, which is not a read behind a write.
-Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
-one. In BUILD=min each soft rank is served in FCFS order.
-
-15.2 Patrol scrubber
+16.1 Patrol scrubber
 --------------------
 
 In each refresh slot of a rank, before the REF, the scrubber reads

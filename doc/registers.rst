@@ -903,7 +903,7 @@ that the bound plus the power-down exit time must fit in.
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 ECC selects the code and its interrupt sources. SOFT holds the soft scheduler
-settings, which take effect when the soft scheduler is built.
+settings of section 15.3, which BUILD=min ignores.
 
 .. list-table:: ECC and SOFT
    :header-rows: 1
@@ -928,19 +928,20 @@ settings, which take effect when the soft scheduler is built.
    * - SOFT
      - 7:0
      - AGE_CAP
-     - Row hits that may pass an older request
+     - Younger lines that may take their first CAS before a waiting line
    * - SOFT
      - 12:8
      - WR_HIGH
-     - Write drain start watermark
+     - Writes of a soft rank in the pool that start a drain, 0 for no
+       write batching
    * - SOFT
      - 20:16
      - WR_LOW
-     - Write drain end watermark
+     - Writes of a soft rank in the pool at which a drain ends
    * - SOFT
      - 31:24
      - QOS_AGE
-     - Cycles after which a request gains one QoS level
+     - Cycles after which a line gains one QoS level, 0 for no aging
 
 8.7 Logs
 --------
