@@ -204,6 +204,7 @@ module tb_soft;
   int unsigned n_back_to_back;
   int unsigned max_passes;
   int unsigned last_cas_cycle                    [NumRanks];
+  int unsigned busy_spare                        [NumRanks];
   int unsigned window_cas;
   int unsigned window_rd_wr;
   real         util_burst;
@@ -748,11 +749,21 @@ module tb_soft;
       if (cas_issue.valid) check_cas();
       if (pa_issue.valid) check_pa();
       if (rmw_done.valid) check_rmw_done();
-      foreach (inflight[s]) begin
-        if (!busy[inflight[s].rank] && inflight[s].taken < cycle) begin
-          fail($sformatf("rank %0d idle with line %0d in flight", inflight[s].rank, s));
-          break;
+      // Busy follows the lines of each rank. It may stay up for the
+      // cycles in which a decided line is still leaving the pool.
+      for (int r = 0; r < NumRanks; r++) begin
+        bit held;
+        held = 1'b0;
+        foreach (inflight[s]) begin
+          if (inflight[s].rank != rank_t'(r)) continue;
+          held = 1'b1;
+          if (!busy[r] && inflight[s].taken < cycle) begin
+            fail($sformatf("rank %0d idle with line %0d in flight", r, s));
+            break;
+          end
         end
+        busy_spare[r] = (busy[r] && !held) ? busy_spare[r] + 1 : 0;
+        if (busy_spare[r] == 3) fail($sformatf("rank %0d busy with no line in flight", r));
       end
       foreach (inflight[s]) begin
         if (cycle - inflight[s].taken > EntryWatchdog) begin
@@ -787,6 +798,7 @@ module tb_soft;
     end
     for (int r = 0; r < NumRanks; r++) begin
       last_cas_cycle[r] = '1;
+      busy_spare[r]     = 0;
       for (int b = 0; b < NumBanks; b++) begin
         bank_open[r][b] = 1'b0;
         bank_row[r][b]  = '0;
