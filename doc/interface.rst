@@ -2261,8 +2261,9 @@ no younger line of its rank is offered a CAS, PRE or ACT. With AGE_CAP 0, the
 reset value, no line is passed, and the first CAS commands of each soft rank
 are decided in arrival order.
 
-A line starts with the AxQOS value of its burst and gains one level every
-QOS_AGE cycles, up to level 15. With QOS_AGE 0 the level stays.
+A line starts with the AxQOS value of its burst. One counter for the whole
+pool ticks every QOS_AGE cycles, and at each tick every line in the pool gains
+one level, up to level 15. With QOS_AGE 0 the levels stay.
 
 With WR_HIGH above zero each soft rank batches its writes. A drain starts
 when the pool holds WR_HIGH or more writes of the rank and ends when it holds
