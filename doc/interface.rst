@@ -25,11 +25,10 @@ of one BL8 burst, and fills the data bus for one cycle.
 
 This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
-and read-modify-write, the DFI block and the registers), the soft scheduler
-(section 15), refresh with ZQ calibration and the DFI update slot, power
-management and the init table player (section 14). The patrol scrubber is
-not present, and section 16 gives its behaviour for the release that adds
-it.
+and read-modify-write, the DFI block and the registers), refresh with ZQ
+calibration and the DFI update slot, power management, the init table player
+(section 14), the patrol scrubber (section 15) and the soft scheduler
+(section 16).
 
 1.1 Build options
 -----------------
@@ -50,8 +49,8 @@ Two builds are shipped, and they differ as the table below shows.
      - Present
      - Present, on unprotected data
    * - Patrol scrubber
-     - Not in this release
-     - Absent
+     - Present, switched by REF.SCRUB_EN
+     - Absent, REF.SCRUB_EN has no effect
    * - Self-refresh
      - Soft ranks, and every rank for a PHY master request that asks for it
      - Absent. A PHY master request that asks for self-refresh is never
@@ -476,7 +475,7 @@ sends no new line to the back end.
 
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
 answers each line with DECERR, without a DRAM access. A soft port's line
-waits at its address map until the soft scheduler takes it (section 15.1).
+waits at its address map until the soft scheduler takes it (section 16.1).
 
 4.4 Responses
 -------------
@@ -651,7 +650,7 @@ address or resource, or states that the order is free.
        each line access is atomic. An access is ordered after every access of
        the other port to the line whose response (B, or the last R beat) was
        sent before its own AW or AR was accepted. The order of overlapping
-       accesses is free (section 15.5).
+       accesses is free (section 16.5).
    * - Write, then read of the same bytes, AR accepted after the write's B,
        any port
      - The read returns the written data.
@@ -671,8 +670,8 @@ address or resource, or states that the order is free.
      - Atomic. No other access to the line comes between its read and its
        write. When the write is withdrawn the line keeps its old value.
    * - Patrol scrub and normal traffic
-     - Atomic. The scrubber works only while every normal request of its rank
-       is held (not in this release).
+     - Atomic. No normal command of the rank is decided between a scrub read
+       and its rewrite (section 15.4).
    * - Commit during traffic
      - Every line sent to the back end before the commit completes under the
        old configuration, and every line sent after it uses the new one. One
@@ -704,7 +703,7 @@ writing them and are part of the specification: a candidate whose entry issued
 in the previous cycle is dropped and the second candidate stands in (without
 it the pool model issues a freed entry), and a candidate is never taken from
 an entry that was free at the start of the cycle in which the candidates were
-registered. Both are built into the soft scheduler (section 15.2), and
+registered. Both are built into the soft scheduler (section 16.2), and
 ``soft_back_to_back`` is their test.
 
 7 Error cases
@@ -734,9 +733,16 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
      - Write withdrawn, the line counts as SLVERR for BRESP and keeps its
        old value
      - As above
+   * - Correctable ECC error in a scrub read (section 15)
+     - Line rewritten with the corrected data
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable ECC error in a scrub read
+     - Line left as it is in the DRAM
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
    * - Loss of read synchronisation (section 9.6)
      - SLVERR with zero data on every lost read line. The RMW writes of lost
-       RMW reads are withdrawn with SLVERR.
+       RMW reads are withdrawn with SLVERR, and lost scrub reads are not
+       rewritten.
      - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC, once per loss
    * - APB access to an unmapped address
      - PSLVERR, PRDATA zero, no effect
@@ -760,8 +766,8 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
 7.1 ECC events
 --------------
 
-Every line read with ECC enabled, by a normal or an RMW read, gives at most
-one ECC event. The event is uncorrectable when any of the eight beats is
+Every line read with ECC enabled, by a normal, RMW or scrub read, gives at
+most one ECC event. The event is uncorrectable when any of the eight beats is
 uncorrectable, and correctable when no beat is uncorrectable and at least one
 beat was corrected, including a beat with a single check-bit error. The CE
 and UE counters count these events, so a line counts once whatever the number
@@ -1230,7 +1236,7 @@ other relations, so firmware must keep to them.
      - A line fills the data bus for one cycle
    * - tRRD_S <= tRRD_L <= 2 tRRD_S
      - ACT term of the bound (section 12.3)
-   * - 4 tRRD_S <= tFAW <= tRCD + CWL + 16
+   * - 4 tRRD_S <= tFAW <= tRCD + tRP + 9
      - tFAW never holds a hard ACT (section 12.3)
    * - tWTR_S <= tWTR_L
      - Write-to-read spacing
@@ -1264,11 +1270,16 @@ line, then the write of the merged line to the same row. The write is offered
 only once the data path has stored the old line (section 11.8), and it is
 dropped when that read is uncorrectable or lost (section 7).
 
-The next line of a port is accepted no earlier than the cycle after the last
-data beat of the current request's last CAS is on the DRAM bus, that is in
-cycle E + 1 or later, with E from section 12.1. A request whose RMW write is
-withdrawn ends when the withdrawal is known and is not measured, and the next
-line may be accepted from the following cycle. A PREA closes all rows of its
+The next line of a port can be accepted from the cycle after the decision of
+the current request's last CAS, while that CAS's data is still to come. The
+requestor then has no command of the old request left, so each requestor has
+at most one request with commands at the back end. The new request's commands
+are held by the old request's constraints on the requestor (section 11.2),
+which keep its data after the old data on the bus. The old request keeps its
+own end E of section 12.1, and its latency is reported in the cycle after
+that decision. A request whose RMW write is withdrawn ends when the
+withdrawal is known and is not measured, and the next line may be accepted
+from the following cycle. A PREA closes all rows of its
 rank, and the next request to a closed bank issues an ACT first. This holds
 also for a PREA decided in the cycle the request is accepted.
 
@@ -1284,6 +1295,8 @@ CAS, and the pipeline of section 11.8 allows it. Constraints caused by other
 requestors (tRRD, tFAW, tCCD, tWTR, tRTW) and the data bus do not affect
 activeness. For each active head the timing tracker knows the earliest DRAM
 clock at which it is legal and, for a CAS, the earliest start of its data.
+Every decided CAS carries the row it accesses in cas_issue_o.row, for hard,
+soft and scrub CAS alike.
 
 11.3 Level 3
 ------------
@@ -1300,7 +1313,16 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 15.2).
+scheduler (section 16.2).
+
+While scrub_i of the arbiter is set for a rank, the rank takes its candidates
+from the patrol scrubber (section 15.2) instead, whatever its role. The
+maintenance hold of the refresh slot does not stop these candidates, and
+every command issued from them carries source SrcScrub and the scrubber's
+tag. Maintenance commands of the rank keep their place, and levels 2 and 1
+treat the rank as any other. Hard requestors of the rank follow the
+scrubber's PRE and ACT commands in their own banks, so their next command
+matches the bank state after the scrub.
 
 11.4 Level 2 CAS
 ----------------
@@ -1449,8 +1471,9 @@ The bound of a request of rank r depends on these inputs:
 The bound is the reference document's per-type analysis (its sections on
 arbitration rules and worst-case analysis) carried over to the rules of
 section 11. It adds the DDR4 bank-group constraints, 1:4 phase placement, the
-fixed pipeline, the read latency learning and the level 2 CAS rule as built,
-in which a rank that cannot follow keeps its turn. It holds for any traffic
+fixed pipeline, the read latency learning, the level 2 CAS rule as built,
+in which a rank that cannot follow keeps its turn, and the acceptance of a
+port's next line right after its last CAS decision (section 11.1). It holds for any traffic
 of the other ports and ranks, and does not hold while a loss of read
 synchronisation is recovered.
 
@@ -1503,9 +1526,15 @@ table below, and the reasoning behind them follows.
    * - W_act
      - M (tRRD_L + tRRD_S - 1 + W_pa)
      - Wait of an active ACT
-   * - P_own
-     - max(tWR, tRTP - CL - 4, tRAS - tRCD - CWL - 4)
-     - Bank recovery after the previous request
+   * - O_rd
+     - max(CL + 4, CWL + 4 + tWTR_L)
+     - Spacing of a read after the previous request's last CAS
+   * - O_wr
+     - max(CL + 4, tRTW, CWL + 4)
+     - Spacing of a write after the previous request's last CAS
+   * - P_rec
+     - max(CWL + 4 + tWR, tRTP, tRAS - tRCD)
+     - Bank recovery after the previous request's last CAS
    * - P_act
      - max(tRP, tRC - tRAS)
      - PRE to ACT of the bank
@@ -1537,14 +1566,21 @@ which gives W_pa. An active PRE is always legal, so it waits only for the at
 most M - 1 entries ahead of it. An active ACT is held at most M times by tRRD
 windows, each at most tRRD_L + tRRD_S - 1 long because tRRD_L <= 2 tRRD_S
 allows one passing ACT per window, and waits at most M times for level 2.
-Two ACTs of one requestor are at least tRCD + CWL + 16 apart (the CAS, its
-data and CmdDelay come between them), so the relation on tFAW allows one ACT
-per requestor in any tFAW window. With at most four requestors, no fourth ACT
+Outside the refresh and update slots, two ACTs of one requestor are at least
+tRCD + tRP + 9 apart, because the CAS of the first request, the acceptance of
+the next line, the event gap and a PRE come between them. The relation on
+tFAW therefore allows one ACT per requestor in any tFAW window. After a slot,
+T_a2d of section 12.5 counts tFAW in full. With at most four requestors, no fourth ACT
 can then block the ACT of the request.
 
-P_own covers the previous request of the same requestor, which ended at least
-K cycles of decision time before S: its write recovery, its read to
-precharge time and the tRAS of its ACT. T_learn covers one read latency
+The previous request of the same requestor decided its last CAS in cycle
+S - 1 at the latest, so on clock 4 S - 1 or earlier. Its data may still be
+ahead when the new request starts. The requestor's own constraints hold the
+new CAS for O_rd or O_wr after that CAS, which keeps the new burst behind the
+old one and covers the write-to-read time of the requestor's own write. A
+PRE of the new request to the same bank waits P_rec after it for write
+recovery, the read to precharge time and the tRAS of the ACT, which came at
+least tRCD before that CAS. T_learn covers one read latency
 learning (section 9.5), which holds every read, and through FCFS the writes
 queued behind a read, once after each reset.
 
@@ -1555,16 +1591,22 @@ The CAS of a request is offered at most A clocks after the start of cycle S,
 and its data starts at most X clocks after the start of cycle S, both in
 clocks of decision time. A CAS decided in cycle t on phase p starts its data
 at clock 4t + p + L, so the E of section 12.1 is at most
-S + K + floor((X + 3) / 4), which gives the bounds below.
+S + K + floor((X + 3) / 4), which gives the bounds below. A command that
+becomes legal d clocks after clock 4 S - 1 is active from a cycle that starts
+at most 4 floor((d - 1) / 4) clocks after the start of cycle S, which gives
+A_own and A_pre.
 
 ::
 
-   open:    A = 4 V
-   close:   A = max(4 V, P_own - 4 K) + W_pre + max(P_act, 4 G)
-                + W_act + max(tRCD, 4 G)
+   A_own_x = 4 floor((O_x - 1) / 4)
+   A_pre   = 4 floor((P_rec - 1) / 4)
 
-   X_rd    = A + CL + 3 + C_rd
-   X_wr    = A + CL + 3 + C_wr
+   open:    A_x = max(4 V, A_own_x)
+   close:   A_x = max(max(4 V, A_pre) + W_pre + max(P_act, 4 G)
+                      + W_act + max(tRCD, 4 G), A_own_x)
+
+   X_rd    = A_rd + CL + 3 + C_rd
+   X_wr    = A_wr + CL + 3 + C_wr
    bound   = floor((X_x + 3) / 4) + K + T_learn          cycles
 
 A partial write adds its write to the bound of its RMW read:
@@ -1575,8 +1617,9 @@ A partial write adds its write to the bound of its RMW read:
    X_pw    = 4 (t_rd + T_rmw) + CL + 3 + C_wr
    bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
 
-Here X_rd uses the A of the open or close type, and t_rd bounds the decision
-cycle of the RMW read. The bound in nanoseconds is the bound in cycles times
+Here X_rd uses the A_rd of the open or close type, and t_rd bounds the
+decision cycle of the RMW read. The write then waits for its own RMW read by
+T_rmw, which is longer than O_wr. The bound in nanoseconds is the bound in cycles times
 2.5.
 
 12.5 Maintenance terms
@@ -1706,10 +1749,18 @@ values below, in nCK unless marked.
      - 39
      - C_rd, C_wr
      - 430, 402
-     - P_own
-     - 24
-     - A open, close
-     - 8, 146
+     - P_rec
+     - 48
+     - O_rd, O_wr
+     - 36, 26
+   * - A_own_rd, A_own_wr
+     - 32, 24
+     - A_pre
+     - 44
+     - A_rd, A_wr open
+     - 32, 24
+     - A_rd, A_wr close
+     - 178, 178
 
 The bounds of section 12.4 for ports 0 to 5 follow from them and are given
 below. Ports 6 and 7 are soft and have no bound.
@@ -1726,19 +1777,19 @@ below. Ports 6 and 7 are soft and have no bound.
      - Open partial write
      - Close partial write
    * - Bound in cycles
-     - 134
-     - 169
-     - 127
-     - 162
-     - 255
-     - 289
+     - 140
+     - 177
+     - 131
+     - 170
+     - 261
+     - 297
    * - Bound in ns
-     - 335.0
-     - 422.5
-     - 317.5
-     - 405.0
-     - 637.5
-     - 722.5
+     - 350.0
+     - 442.5
+     - 327.5
+     - 425.0
+     - 652.5
+     - 742.5
 
 The largest term is the CAS wait. A rank whose candidate cannot follow keeps
 its turn for up to 4 + tWTR_L + CL after its last write, and each of the
@@ -1771,7 +1822,7 @@ maintenance terms take the values below, in cycles.
      - 9
 
 The complete bounds of ports 0 to 5 are then as follows, in cycles. The
-largest, 1179 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
+largest, 1187 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
 W = 390.
 
 .. list-table:: Complete bound of each hard port of map h3s1
@@ -1784,35 +1835,35 @@ W = 390.
      - ZQ_EN clear, PD_EN clear
      - ZQ_EN clear, PD_EN set
    * - Open read
+     - 1008
+     - 1030
+     - 972
+     - 994
+   * - Close read
+     - 1045
+     - 1067
+     - 1009
+     - 1031
+   * - Open write
+     - 999
+     - 1021
+     - 963
+     - 985
+   * - Close write
+     - 1038
+     - 1060
      - 1002
      - 1024
-     - 966
-     - 988
-   * - Close read
-     - 1037
-     - 1059
-     - 1001
-     - 1023
-   * - Open write
-     - 883
-     - 905
-     - 847
-     - 869
-   * - Close write
-     - 918
-     - 940
-     - 882
-     - 904
    * - Open partial write
-     - 1123
-     - 1145
-     - 1087
-     - 1109
+     - 1129
+     - 1151
+     - 1093
+     - 1115
    * - Close partial write
-     - 1157
-     - 1179
-     - 1121
-     - 1143
+     - 1165
+     - 1187
+     - 1129
+     - 1151
 
 With LP_EN set, T_pd grows by max(LP_WAKEUP_CYCLES + 2, 4) and T_slot(r) by
 LP_WAKEUP_CYCLES for every rank with PD_EN set. When the PHY never asks for
@@ -1847,25 +1898,91 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - CKE-low residency of the soft rank at least 85 percent, wide data
        registers loaded in at most 10 percent of idle cycles
      - Soft ports idle 90 percent of the time. Residency is the share of nCK
-       with cke low on the soft rank. A register load counts when a wide
-       data register of a port or of the ECC pipeline takes new data in a
-       cycle without a transfer. Map h3s1 with PD_EN[3] set, PD_IDLE 0,
-       REF_EN set and the settings of section 15.6. Ports 6 and 7 each start
-       a sequential 1 KiB INCR burst (32 beats of 32 bytes), a write with
-       probability 0.3, every 352 cycles, both in the same cycle. Measured
-       over 16 frames after the first 8, so that the refresh credit has
-       settled.
+       with cke low on the soft rank. Register loads and idle cycles are
+       counted as section 13.1 gives. The soft rank uses the settings of
+       section 16.6.
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
        Peak is one line per cycle. Map h3s1 with REF_EN set, hard ports idle
-       and the settings of section 15.6. Ports 6 and 7 each run a read
-       stream and a write stream of sequential 1 KiB INCR bursts, picking a
-       write for each burst with probability 0.3 and keeping enough bursts
-       outstanding that neither port waits for its manager. The four streams
-       start at distinct rows in bank groups 0 to 3 of rank 3. Utilization
-       is the number of rank-3 CAS commands over a window of at least 3000
-       cycles after the first 300.
+       and the settings of section 16.6. Each of ports 6 and 7 streams
+       sequential bursts, the two streams starting two bank groups apart in
+       rank 3. Utilization is the number of rank-3 bursts over a window of
+       at least 2000 cycles.
+
+13.1 Data register loads
+------------------------
+
+Every wide data register loads only in a cycle in which its input carries
+valid data, and holds its value otherwise. Each has a one-bit load signal,
+high in exactly the cycles in which the register takes new data, which a
+testbench may observe under the hierarchical names below, relative to the
+vd_ddrc instance. Port registers exist once per port p, in
+``g_port[p].u_axi_port``.
+
+.. list-table:: Wide data registers and their load signals
+   :header-rows: 1
+   :widths: 30 44 26
+
+   * - Register
+     - Load signal
+     - Width in bits
+   * - W skid, two beats
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.skid_load``
+     - 2 x 289
+   * - Write line assembly
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.asm_load``
+     - 512
+   * - Write buffer output
+     - ``g_port[p].u_axi_port.u_wr.u_wdata.fetch_load``
+     - 512 + 64
+   * - Read line held for the R channel
+     - ``g_port[p].u_axi_port.u_rd.held_load``
+     - 512
+   * - R data
+     - ``g_port[p].u_axi_port.u_rd.r_load``
+     - 256
+   * - Encoded write line
+     - ``u_dp.u_wr.line_load``
+     - 576
+   * - Read line and syndromes
+     - ``u_dp.u_rd.s1_load``
+     - 512 + 64
+   * - Corrected read line to the port
+     - ``u_dp.u_rd.fill_load``
+     - 512
+   * - RMW entries, one entry per load
+     - ``u_dp.u_rmw.store_load``
+     - 16 x 512
+   * - RMW line to the merge
+     - ``u_dp.u_rmw.fetch_load``
+     - 512
+   * - Scrub line (full build only)
+     - ``u_dp.g_scrub.u_scrub.line_load``
+     - 512
+   * - DFI write line queue, one entry per load
+     - ``u_dfi.u_wr.line_load``
+     - 8 x 576
+   * - DFI write data
+     - ``u_dfi.u_wr.data_load``
+     - 4 x 144
+   * - DFI read data input
+     - ``u_dfi.u_rd.in_load``
+     - 4 x 144
+   * - DFI read line assembly
+     - ``u_dfi.u_rd.asm_load``
+     - 4 x 144
+   * - DFI read line
+     - ``u_dfi.u_rd.line_load``
+     - 576
+
+The port write and read buffers are RAMs and are not counted. A cycle c is
+idle when no AXI handshake (AW, W, B, AR or R) completes on any port in
+cycles c - 4 to c, and no CAS, normal or scrub, is decided in cycles
+c - D_idle to c, with D_idle = D_upd + 8 and D_upd of section 14.3
+(22 cycles at DDR4-3200). A load on an idle cycle is a cycle in which it is
+idle and at least one load signal of the table is high. Target 3 counts
+these cycles against the idle cycles.
 
 14 Refresh, power and initialisation
 ====================================
@@ -1907,58 +2024,94 @@ the frame. Every slot begins in the cycle after its window begins, lasts at
 most W cycles and ends before the next slot begins. The frame and its slots
 have no port of their own, and sections 14.2 and 14.3 give what is seen of
 them at the DFI. Slot lengths follow the
-active configuration up to three cycles late, so a slot that begins within
-three cycles of a commit may have the length of the old configuration.
+active configuration up to six cycles late, so a slot that begins within
+six cycles of a commit may have the length of the old configuration.
 
 14.2 Refresh slots
 ------------------
 
-With REF_EN set, a refresh slot runs the commands below on its rank, each as
-soon as the timing set allows:
+With REF_EN set, a refresh slot runs the steps below on its rank, each
+command as soon as the timing set allows:
 
 1. PREA, which closes every row of the rank,
-2. REF,
-3. ZQCS, in every ZQ_INTERVAL-th slot of the rank when ZQ_EN is set.
+2. the scrub phase, in the full build when SCRUB_EN is set and SCRUB_COUNT
+   is not zero,
+3. REF,
+4. ZQCS, in every ZQ_INTERVAL-th slot of the rank when ZQ_EN is set.
 
 ZQ_INTERVAL 0 acts as 1. The slots of each rank are counted from reset, or from
 the commit that last set ZQ_EN after it was clear, so with ZQ_INTERVAL 4 the
 fourth, eighth and every later fourth slot of the rank carry a ZQCS. A rank in
-power-down takes a PDX first (section 14.4). For a soft rank in its own
-self-refresh the commands are completed without a command on the DFI (section
-14.5).
+power-down takes a PDX first (section 14.4). A rank whose STATUS.CKE_LOW bit
+is set takes no slot, and its window stays empty.
+
+The scrub phase hands the rank to the patrol scrubber, which reads and
+rewrites up to SCRUB_COUNT lines (section 15.2) while the rank stays held for
+normal traffic. The refresh unit and the scrubber exchange the three signals
+per rank below.
+
+.. list-table:: Scrub phase signals
+   :header-rows: 1
+   :widths: 22 14 64
+
+   * - Signal
+     - Driver
+     - Behaviour
+   * - scrub_start[r]
+     - refresh unit
+     - One-cycle pulse in the cycle after the slot's PREA is decided
+   * - scrub_busy[r]
+     - scrubber
+     - High from the cycle after scrub_start[r] until the cycle after the
+       scrubber's last command of the slot is decided
+   * - scrub_stop[r]
+     - refresh unit
+     - High in the last S_stop cycles of the slot, during which the
+       scrubber starts no new line
+
+The REF request follows in the cycle after scrub_busy[r] is first seen low
+after the start. A rank in its own self-refresh when its PREA is completed
+has no scrub phase.
 
 The slot of a hard rank r lasts exactly T_slot(r) cycles, whether or not it
-carries a ZQCS. None of the rank's normal commands is decided in these
-cycles, and its maintenance commands are decided in them or not at all. For
-a window that begins in cycle w, the rank therefore has no normal command on
-the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
+carries a ZQCS or scrub lines. None of the rank's normal commands is decided
+in these cycles, and its maintenance commands are decided in them or not at
+all. For a window that begins in cycle w, the rank therefore has no normal
+command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
 
 ::
 
    T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
    N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
-               + ZQ_EN (tZQCS + W_pa)                                nCK
+               + ZQ_EN (tZQCS + W_pa)
+               + SCRUB_EN SCRUB_COUNT T_line                         nCK
    T_wake    = ceil((tCKE + tXP) / 4) + 8
                + LP_EN LP_WAKEUP_CYCLES                              cycles
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
+   S_stop    = ceil((T_line + W_pa + max(tRFC, 8)
+                     + ZQ_EN (tZQCS + W_pa)) / 4) + 4                cycles
 
-with W_pa = 17 nCK, its value for four ranks (section 12.3). T_close covers
-the last command before the slot, and T_wake a rank that must leave
-power-down first. The slot holds no scrub time, because the patrol scrubber
-is not built, and a longer slot is cut to W (section 14.9).
+with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
+time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
+BUILD=min. T_close covers the last command before the slot, and T_wake a rank
+that must leave power-down first. A commit for which ceil(N_slot / 4) +
+PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
+8.4), so the cut to W applies only in the six cycles after a commit.
 
-The slot of a soft rank has the same length, but it holds the rank only from
-its first cycle until its last command is decided. Each soft rank has a refresh
-credit, which is zero while REF_EN is clear or the rank is hard. The credit
-rises by one at the start of the rank's own window (2k for rank k) and falls by
-one with every REF of its refresh slots, including a REF completed in
-self-refresh. A soft rank wants a refresh in a window when its credit, counting
-this window, is at least 8, or when the rank is not busy and the credit is
-above -8. Ranks with a credit of 8 or more go first, and the slot goes to the
-first wanting rank from rank floor(n / 2) upward for window n, wrapping from
-rank 3 to rank 0. A soft rank therefore never has more than eight refreshes
-postponed, and runs up to eight ahead while it is not busy. A soft rank is
-busy while the soft scheduler's pool holds a line of it (section 15.1).
+The slot of a soft rank has the same length and the same scrub phase, but it
+holds the rank only from its first cycle until its last command is decided.
+Each soft rank has a refresh credit, which is zero while REF_EN is clear, the
+rank is hard or its CKE_LOW bit is set. The credit rises by one at the start
+of the rank's own window (2k for rank k) and falls by one with every REF of
+its refresh slots. A soft rank in its own self-refresh refreshes itself, so
+its credit stands still there and it takes no slot. Otherwise a soft rank
+wants a refresh in a window when its credit, counting this window, is at
+least 8, or when the rank is not busy and the credit is above -8. A soft rank
+is busy while the soft scheduler holds a request of it. Ranks with a credit of
+8 or more go first, and the slot goes to the first wanting rank from rank
+floor(n / 2) upward for window n, wrapping from rank 3 to rank 0. A soft rank
+therefore never has more than eight refreshes postponed, and runs up to eight
+ahead while it is not busy, across any number of self-refresh periods.
 
 14.3 Update slot
 ----------------
@@ -2001,6 +2154,9 @@ this slot. After a PHY master every row is closed. The timing rules below hold
 at the DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req
 called grants.
 
+- No grant is high on the DFI earlier than 5 cycles after dfi_lp_ctrl_req
+  falls, or 4 cycles after the last cycle with dfi_lp_ctrl_ack high, so the
+  PHY has left its low-power state first.
 - No grant rises before cycle w + D_upd + 3, so the data of every command
   decided before the slot is off the DFI first, with
   D_upd = CmdDelay + ceil((max(tphy_wrlat + tphy_wrdata,
@@ -2022,23 +2178,23 @@ called grants.
 
 A grant is withdrawn at the end of the slot even if the PHY has not
 finished. The PHY must drop its request within the slot, and UPD_SLOT must
-be set for its longest update or PHY master request. Ranks in power-down
-stay there through a slot without a PHY master request, and an opening slot
-ends the DFI low-power handshake (section 14.6).
+be set for its longest update or PHY master request, plus LP_WAKEUP_CYCLES
+when LP_EN is set. Ranks in power-down stay there through a slot without a
+PHY master request, and an opening slot ends the DFI low-power handshake
+(section 14.6).
 
 14.4 Power-down
 ---------------
 
 With PD_EN[r] set, rank r enters power-down once it has been idle for
 PD_IDLE cycles, and the DRAM takes precharge or active power-down from its
-bank state. The rank is idle while none of its normal commands is decided
-and no request waits for it: for a hard rank, no request of one of its ports
-at the port's address map or in the front end, and for a soft rank, no soft
-port's line for it at an address map and no line of it in the soft
-scheduler's pool. A PDE is decided no earlier than PD_IDLE + 4 cycles
-after the last normal command of the rank, and never while a refresh or
-update slot, the init player or a commit holds the rank or has a command for
-it. The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
+bank state. The rank is idle while no line of the rank waits at a port's
+address map, no request of the rank is in the hard front end or the soft
+scheduler, and none of its normal commands is decided. A PDE is decided no
+earlier than PD_IDLE + 4 cycles after the last normal command of the rank,
+and never while a refresh or update slot, the init player or a commit holds
+the rank or has a command for it, the first cycle of such a hold included.
+The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
 tCKE after a PDX.
 
 While cke is low the rank takes no command but the PDX, which comes no
@@ -2062,6 +2218,12 @@ and a rank in power-down leaves it first. The entry runs:
    DDR4 needs one REF between a self-refresh exit and the next entry,
 3. SRE.
 
+While refresh slots run (REF_EN set and W not zero), the REF of step 2 is the
+REF of the rank's next refresh slot, so it never falls within tRFC of another
+rank's REF. The rank does not start the entry until that REF is decided, and
+may take power-down in the meantime. With REF_EN clear the entry issues the
+REF itself.
+
 The rank stays in self-refresh for at least tCKESR and while SR_REQ[r] or
 SR_EN[r] is set. It leaves with SRX when both are clear, when the rank
 becomes hard, or when work or a command other than PREA, REF, ZQCS, SRE or
@@ -2070,6 +2232,12 @@ commands are completed without a command while the rank is in its own
 self-refresh. After an SRX no read of the rank, normal or RMW, is on the DFI
 before tXSDLL, and no other command before tXS. Hard ranks enter
 self-refresh only for a PHY master request (section 14.3).
+
+The CKE-low residency of target 3 (section 13) is meant to be reached with
+the soft rank set to PD_EN = 1 and PD_IDLE = 0, so that CKE is high only
+around the rank's own bursts, and SR_EN = 1 with SR_IDLE = 4096, so that
+self-refresh and its tXSDLL exit are kept for long idle periods. LP_EN does
+not change the residency.
 
 14.6 DFI low power
 ------------------
@@ -2109,8 +2277,10 @@ dfi_init_complete and the PHY training handoff on dfi_phymstr_req and
 dfi_phymstr_ack. The handoff is the only PHY master request served outside
 an update slot. The player holds every rank while it runs and spaces its
 commands by the active timing set, which must be committed first. The table
-must raise cke on every rank with a Cke entry. A rank left with cke low takes
-no refresh, and when it is hard a commit waits for its PREA without end.
+must raise cke on every rank with a Cke entry. A rank that the player leaves
+with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot, the
+PREA step of a commit passes it by, and a commit whose configuration uses it
+is refused with CkeLow (section 8.4), so no request to it is left waiting.
 
 14.8 Values for DDR4-3200
 -------------------------
@@ -2134,6 +2304,12 @@ this section are as follows.
    * - T_wake
      - 13 cycles
      - Refresh slot of a rank with PD_EN set, LP_EN clear
+   * - T_line
+     - 558 nCK
+     - One scrub line, adds 140 cycles per line to T_slot(r)
+   * - S_stop
+     - 324 cycles
+     - Scrub stop with ZQ_EN set (288 with ZQ_EN clear)
    * - D_upd
      - 14 cycles
      - Update slot drain
@@ -2144,27 +2320,161 @@ this section are as follows.
      - 17 cycles
      - DFI low-power entry
 
-Section 12.6 gives T_slot(r) for DDR4-3200.
+Section 12.6 gives T_slot(r) for DDR4-3200 without scrub lines. One scrub
+line makes it 344 cycles with ZQ_EN set and 308 with ZQ_EN clear (PD_EN
+clear), and two lines exceed W, which a commit refuses.
 
 14.9 Limitations
 ----------------
 
 This release has the limitations below.
 
-- The patrol scrubber is not built. SCRUB_EN and SCRUB_COUNT have no effect,
-  the refresh slot holds no scrub time and the commit does not check
-  ScrubFit.
-- A refresh slot longer than W is cut to W without a commit refusal, and its
-  REF or ZQCS may then be lost. Firmware must keep T_slot(r) at most W.
 - UPD_SLOT above W acts as W.
-- The update slot does not wait for the DFI low-power handshake to end.
-  Firmware must keep LP_WAKEUP_CYCLES below D_upd, so that dfi_lp_ctrl_ack
-  is low before a grant rises.
 - The update slot issues no REF of its own between an SRX and the next SRE,
   and relies on the refresh slots for it. REF_EN must be set whenever the PHY
   may ask for self-refresh.
 
-15 Soft scheduler
+15 Patrol scrub
+===============
+
+The patrol scrubber reads the lines of each rank in turn inside the rank's
+refresh slots (section 14.2) and writes back every line in which it corrected
+an error, so a single-bit error is removed before a second error in the same
+beat makes the line uncorrectable. It runs in the full build while REF.REF_EN
+and REF.SCRUB_EN are set and SCRUB_COUNT is not zero. In each refresh slot of
+a rank it reads up to SCRUB_COUNT lines between the slot's PREA and its REF,
+while every normal command of the rank is held. Scrub commands take the
+rank's place at level 2 like the rank's own candidates, and they follow every
+timing rule of section 10.
+
+15.1 Line sequence
+------------------
+
+Each line is scrubbed by the commands below, in this order, all to one bank
+and row of the rank. The table also gives when each command is offered to
+the arbiter.
+
+.. list-table:: Commands of one scrub line
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Command
+     - Offered
+     - Note
+   * - ACT
+     - From the second cycle after the slot's PREA or the previous line's PRE
+       is decided
+     - Not offered once the slot's stop point is reached
+   * - RD
+     - From cycle t + max(2, floor((p + tRCD) / 4) - 1), with t the decision
+       cycle and p the phase of the ACT
+     - Held like any read during read latency learning and recovery
+       (section 9.5)
+   * - WR
+     - Once the read's line has been decoded with at least one corrected beat
+       and no uncorrectable beat
+     - Data is the corrected line with its ECC computed afresh
+   * - PRE
+     - From the second cycle after the WR is decided, or once the read's
+       outcome needs no rewrite
+     - Closes the bank, so the slot ends with every bank precharged
+
+A slot reads SCRUB_COUNT lines unless it reaches its stop point first, which
+the refresh slot sets at the latest cycle in which a line can start and
+still end inside the slot. A line starts when its ACT is decided, and the ACT
+of the last line can be decided in the cycle in which the stop point is
+reached. A started line always runs to its PRE. The REF of the slot follows
+the PRE of the last line.
+
+Scrub CAS commands carry no port. They count in PERF_BUSYr and not in
+PERF_LINESp (section 8.8).
+
+15.2 Slot term
+--------------
+
+Each scrub line adds at most T_line to N_slot of section 14.2. T_line runs
+from the decision of the command before the line (the slot's PREA or the
+previous line's PRE) to the decision of the line's PRE. It covers a line with
+a rewrite, which is the longest case, and uses the terms of section 12.3:
+
+::
+
+   T_line = max(tRP, 12) + max(tRCD, 12) + CL + tWR + 4 T_rmw + 2 W_pa
+            + 2 (R - 1) T_turn + Q_rd + Q_wr + 10                      nCK
+
+The ACT and the PRE each wait at most W_pa at level 2. The read's data starts
+at most CL + 3 + (R - 1) T_turn + Q_rd after the read is offered, as for a
+single requestor in section 12.3. The rewrite is offered at most T_rmw cycles
+after the read is decided, the same delay as an RMW write, and its data starts
+at most CL + 3 + (R - 1) T_turn + Q_wr after that. The PRE becomes legal
+4 + tWR after the rewrite's data starts. For DDR4-3200 with R = 4 and the DFI
+values of section 12.6, T_line is 612 nCK (153 cycles).
+
+T_line does not cover a scrub read held by read latency learning or by a
+recovery from a loss of read synchronisation (section 9.5).
+
+15.3 Outcomes
+-------------
+
+The outcome of a scrub line depends on its read as the table below gives.
+The ECC event is the one of section 7.1, so the log holds the rank, bank
+group, bank, row and line column of the line, and the beat and syndrome of
+the event.
+
+.. list-table:: Scrub read outcomes
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Read
+     - Line in the DRAM
+     - Log, counter and interrupt
+   * - No error
+     - Unchanged, no WR
+     - None
+   * - Correctable error
+     - Rewritten corrected before the PRE
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable error
+     - Left as it is, no WR
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
+   * - Lost to a loss of read synchronisation (section 9.6)
+     - Unchanged, no WR
+     - None beyond the loss itself
+
+With ECC.ECC_EN clear no error is found and no line is rewritten.
+
+15.4 Rewrite hazard
+-------------------
+
+A port write to a scrubbed line never falls between the scrub read and its
+rewrite, so the rewrite never replaces newer data with the old corrected
+line. Every normal command of the rank is held from the first cycle of its
+refresh slot until after the scrub. On a hard rank the slot holds the rank
+for its full length T_slot(r), and on a soft rank until its last command, the
+REF, is decided (section 14.2). On both, the scrub commands lie between the
+slot's PREA and its REF. A port write decided before the slot has its data
+in the DRAM before the PREA, because the PREA waits for tWR. A port write
+decided after the slot overwrites the rewritten line like any later write.
+
+On a hard rank the scrub runs inside the fixed slot, which T_line sizes, so
+it adds nothing to the latency bound beyond the refresh term of section 12.5.
+On a soft rank the slot, and the scrub with it, is postponed while the rank
+is busy (section 14.2). Scrub reads of a soft rank therefore wait for port
+traffic, except in a slot that the refresh credit forces, where they hold the
+rank for at most SCRUB_COUNT times T_line.
+
+15.5 Walk order
+---------------
+
+Each rank has its own walk position, a 28-bit line index that a core reset
+sets to zero and a commit leaves unchanged. The index holds the bank group in
+bits 1:0, the bank in bits 3:2, the line column in bits 10:4 and the row in
+bits 27:11, so consecutive lines of a slot are in different bank groups. The
+index advances by one with the PRE of every started line, including a line
+whose read was lost, and wraps from the last line of the rank to line 0. A
+full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
+
+16 Soft scheduler
 =================
 
 Every soft rank is served by one soft scheduler, which holds a single pool of
@@ -2172,10 +2482,10 @@ Every soft rank is served by one soft scheduler, which holds a single pool of
 each soft rank and offers them to level 2 in place of the level 3 queues of a
 hard rank (section 11.3). Rank 3 of map h3s1 and ranks 2 and 3 of a map with
 two soft ranks are served alike. The full build reorders the pool, and
-BUILD=min serves each soft rank in arrival order from the same pool (section
-15.4). Settings are taken from the SOFT register (section 8.6.9).
+BUILD=min serves each soft rank in arrival order from the same pool
+(section 16.4). Settings are taken from the SOFT register (section 8.6.9).
 
-15.1 Pool
+16.1 Pool
 ---------
 
 The address maps of the soft ports offer their lines to the pool, which
@@ -2198,7 +2508,7 @@ brings it out of power-down or self-refresh (sections 14.4 and 14.5). A soft
 rank with a line in the pool is busy for its refresh credit (section 14.2). A
 commit waits until the pool is empty (section 8.4).
 
-15.2 Candidates
+16.2 Candidates
 ---------------
 
 Each cycle the scheduler offers each soft rank up to two CAS candidates and
@@ -2222,7 +2532,7 @@ direction. A CAS of a hard requestor or of the patrol scrubber does not change
 the pool, while every PRE, ACT and PREA of a soft rank, whatever its source,
 updates the open rows the pool sees.
 
-15.3 Order of service
+16.3 Order of service
 ---------------------
 
 In the full build the candidates of a soft rank follow the priority below,
@@ -2273,7 +2583,7 @@ reads waits, and during a drain its reads are held while one of its writes
 waits. Aged lines and the write of a partial write whose old line is stored
 are never held. WR_LOW must be below WR_HIGH. With WR_HIGH 0 nothing is held.
 
-15.4 BUILD=min
+16.4 BUILD=min
 --------------
 
 BUILD=min uses the same pool without reordering. The CAS commands of each
@@ -2283,7 +2593,7 @@ partial write. The second oldest line of a rank may open its row while the
 oldest waits, when the two are in different banks. The SOFT register has no
 effect.
 
-15.5 Ordering at the ports
+16.5 Ordering at the ports
 --------------------------
 
 Accesses to one line are performed in the order in which they reached the
@@ -2315,7 +2625,7 @@ are given below. Responses of one ID keep acceptance order (section 4.4).
 
 The message and pool models of section 6.1 check these rules with two ports.
 
-15.6 Settings
+16.6 Settings
 -------------
 
 SOFT resets to zero, which serves each soft rank in arrival order without
@@ -2342,27 +2652,3 @@ below.
      - 0
      - No QoS aging
 
-16 Units not in this release
-============================
-
-The unit below is not present in this release. Its interface is in place and
-tied idle, and its externally visible behaviour is fixed here.
-
-16.1 Patrol scrubber
---------------------
-
-In each refresh slot of a rank, before the REF, the scrubber reads
-SCRUB_COUNT lines in address order and rewrites a line in which it corrected
-an error. Its CAS commands use the rank's level 2 turn and its reads follow
-the rules of any read. Each line adds at most T_line to N_slot of section
-14.2, an ACT, a read, a rewrite and a PRE with the CAS waits of a single
-requestor:
-
-::
-
-   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
-            + 2 (R - 1) T_turn + Q_rd + Q_wr                         nCK
-
-A commit whose count does not fit the slot is refused with ScrubFit (code 5),
-and scrubbing stops at the end of the slot. The scrubber is absent in
-BUILD=min.

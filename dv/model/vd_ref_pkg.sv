@@ -129,6 +129,23 @@ package vd_ref_pkg;
     return loc;
   endfunction
 
+  // Soft window: each field from its bit position in the line offset
+  function automatic dram_loc_t soft_decode(cfg_t cfg, port_cfg_t pc, addr_t addr);
+    dram_loc_t       loc;
+    longint unsigned line;
+    int unsigned     select;
+
+    line      = line_offset(pc, addr);
+    select    = int'((line >> cfg.soft_map.rank_pos) & ((64'd1 << cfg.soft_map.rank_bits) - 1));
+    loc.rank  = cfg.soft_map.rank_tbl[select%NumRanks];
+    loc.valid = in_window(pc, addr) && !cfg.rank_hard[loc.rank];
+    loc.bg    = bg_t'(line >> cfg.soft_map.bg_pos);
+    loc.ba    = ba_t'(line >> cfg.soft_map.ba_pos);
+    loc.col   = lcol_t'(line >> cfg.soft_map.col_pos);
+    loc.row   = row_t'(line >> cfg.soft_map.row_pos);
+    return loc;
+  endfunction
+
   // Response of one line access before it reaches the DRAM
   function automatic resp_e line_map_resp(cfg_t cfg, int unsigned port, line_addr_t line);
     port_cfg_t       pc;
@@ -232,12 +249,15 @@ package vd_ref_pkg;
   // Every write is kept per line as a record with the time its AW was
   // accepted, the time its data was complete and the time its response was
   // seen. A write whose response came before a read's AR hides every write of
-  // an earlier AW, so a read may return, per byte, the latest such write or
-  // any write still in flight while it ran.
+  // an earlier AW of its own port, and every write of another port that was
+  // answered before its AW, because two soft ports meet on a line in the
+  // order their lines reach the pool. A read may return, per byte, the latest
+  // such write or any write still in flight while it ran.
   class vd_mem_image;
 
     typedef struct {
       int unsigned          id;
+      int                   port;  // -1 for a value a read has settled
       logic [LineWidth-1:0] data;
       logic [LineBytes-1:0] strb;
       longint unsigned      aw;
@@ -259,11 +279,12 @@ package vd_ref_pkg;
       lines.delete();
     endfunction
 
-    function int unsigned add(line_addr_t line, logic [LineWidth-1:0] data,
+    function int unsigned add(int port, line_addr_t line, logic [LineWidth-1:0] data,
                               logic [LineBytes-1:0] strb, longint unsigned aw,
                               longint unsigned start);
       record_t rec;
       rec.id    = next_id++;
+      rec.port  = port;
       rec.data  = data;
       rec.strb  = strb;
       rec.aw    = aw;
@@ -290,6 +311,16 @@ package vd_ref_pkg;
     endfunction
 
 
+    // A firm record hides an older one of the same port, or one of another
+    // port that was answered before it was accepted
+    function bit hides(record_t later, record_t earlier);
+      if (!later.firm) return 1'b0;
+      if (later.port < 0 || earlier.port < 0 || later.port == earlier.port) begin
+        return later.aw > earlier.aw;
+      end
+      return earlier.done < later.aw;
+    endfunction
+
     // Values byte k may hold for a read accepted at ar and sampled at now
     function void allowed(line_addr_t line, int unsigned k, longint unsigned ar,
                           longint unsigned now, output logic [7:0] values[$],
@@ -308,7 +339,7 @@ package vd_ref_pkg;
       foreach (recs[i]) begin
         hidden = 1'b0;
         foreach (recs[j]) begin
-          if (recs[j].done < ar && recs[j].firm && recs[j].aw > recs[i].aw) hidden = 1'b1;
+          if (recs[j].done < ar && hides(recs[j], recs[i])) hidden = 1'b1;
         end
         if (recs[i].done < ar) begin
           if (recs[i].firm) old_possible = 1'b0;
@@ -324,6 +355,7 @@ package vd_ref_pkg;
     function void pin(line_addr_t line, int unsigned k, logic [7:0] value, longint unsigned ar);
       record_t rec;
       rec.id           = next_id++;
+      rec.port         = -1;
       rec.data         = '0;
       rec.data[8*k+:8] = value;
       rec.strb         = '0;
@@ -351,7 +383,7 @@ package vd_ref_pkg;
         logic [LineBytes-1:0] hidden;
         hidden = '0;
         foreach (recs[j]) begin
-          if (recs[j].firm && recs[j].done < horizon && recs[j].aw > recs[i].aw) begin
+          if (recs[j].done < horizon && hides(recs[j], recs[i])) begin
             hidden |= recs[j].strb;
           end
         end
@@ -594,6 +626,7 @@ package vd_ref_pkg;
       if (t.line_last[idx] == n && t.line_resp[idx] == RespOkay && !t.line_withdrawn[idx]
           && t.line_strb[idx] != '0) begin
         t.line_rec[idx] = mem.add(
+            port,
             t.line[idx],
             t.line_data[idx],
             t.line_strb[idx],
@@ -920,6 +953,7 @@ package vd_ref_pkg;
     bit groups;
     bit roles;
     bit timing;
+    bit scrub_fit;
     bit budget;
 
     overlap = 1'b0;
@@ -968,6 +1002,14 @@ package vd_ref_pkg;
         || (int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) < 8)
         || (int'(cfg.dfi.tphy_wrlat) + int'(cfg.dfi.tphy_wrdata) > 37);
 
+    // Every refresh slot, scrub lines included, fits its window
+    scrub_fit = 1'b0;
+    if (cfg.refresh.ref_en) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (refresh_slot_need(cfg, r) > frame_window(cfg)) scrub_fit = 1'b1;
+      end
+    end
+
     budget = 1'b0;
     for (int r = 0; r < NumRanks; r++) begin
       if (!cfg.rank_hard[r] || !cfg.pwr.pd_en[r]) continue;
@@ -980,6 +1022,7 @@ package vd_ref_pkg;
     if (groups) return CommitBankGroups;
     if (roles) return CommitRoleMismatch;
     if (timing) return CommitTimingRel;
+    if (scrub_fit) return CommitScrubFit;
     if (budget) return CommitPdBudget;
     return CommitOk;
   endfunction
@@ -1005,7 +1048,7 @@ package vd_ref_pkg;
     t.ccd_l  = 8'($urandom_range(5, 8));
     t.rrd_s  = 8'($urandom_range(4, 6));
     t.rrd_l  = 8'($urandom_range(t.rrd_s, 2 * t.rrd_s > 8 ? 8 : 2 * t.rrd_s));
-    t.faw    = 8'($urandom_range(4 * t.rrd_s, t.rcd + t.cwl + 16));
+    t.faw    = 8'($urandom_range(4 * t.rrd_s, t.rcd + t.rp + 9));
     t.wtr_s  = 8'($urandom_range(2, 4));
     t.wtr_l  = 8'($urandom_range(t.wtr_s, 12));
     t.rtw    = t.cl + 8'd4 - t.cwl + 8'd2;
@@ -1067,12 +1110,19 @@ package vd_ref_pkg;
     int w_pa;
     int w_pre;
     int w_act;
-    int p_own;
+    int o_rd;
+    int o_wr;
+    int p_rec;
     int p_act;
     int t_rmw;  // cycles
     int t_learn;  // cycles
-    int a_open;
-    int a_close;
+    int a_own_rd;
+    int a_own_wr;
+    int a_pre;
+    int a_open_rd;
+    int a_open_wr;
+    int a_close_rd;
+    int a_close_wr;
   } bound_terms_t;
 
   function automatic int max2(int a, int b);
@@ -1104,6 +1154,12 @@ package vd_ref_pkg;
     return $countones(used);
   endfunction
 
+  // PRE, ACT and CAS of a close request after the bank recovery
+  function automatic int close_offer(bound_terms_t b, timing_t t);
+    return max2(4 * EventGap, b.a_pre) + b.w_pre + max2(b.p_act, 4 * CommandGap) + b.w_act +
+        max2(t.rcd, 4 * CommandGap);
+  endfunction
+
   function automatic bound_terms_t bound_terms(cfg_t cfg, int unsigned rank);
     bound_terms_t b;
     timing_t      t;
@@ -1129,8 +1185,13 @@ package vd_ref_pkg;
     b.w_pa = 4 * b.ranks + 1;
     b.w_pre = b.requestors * b.w_pa;
     b.w_act = b.requestors * (int'(t.rrd_l) + int'(t.rrd_s) - 1 + b.w_pa);
-    b.p_own = max3(t.wr, int'(t.rtp) - int'(t.cl) - 4, int'(t.ras) - int'(t.rcd) - int'(t.cwl) - 4);
     b.p_act = max2(t.rp, int'(t.rc) - int'(t.ras));
+
+    // Previous request of the requestor, whose last CAS may have been
+    // decided in the cycle before the start
+    b.o_rd  = max2(int'(t.cl) + 4, int'(t.cwl) + 4 + int'(t.wtr_l));
+    b.o_wr  = max3(int'(t.cl) + 4, t.rtw, int'(t.cwl) + 4);
+    b.p_rec = max3(int'(t.cwl) + 4 + int'(t.wr), t.rtp, int'(t.ras) - int'(t.rcd));
 
     // Read return, RMW store and latency learning
     rd_return = CmdDelay + (6 + int'(cfg.dfi.trddata_en) + int'(cfg.dfi.tphy_rdlat)) / 4;
@@ -1138,9 +1199,13 @@ package vd_ref_pkg;
     b.t_learn = rd_return + 2;
 
     // CAS offered
-    b.a_open = 4 * EventGap;
-    b.a_close = max2(4 * EventGap, b.p_own - 4 * CmdDelay) + b.w_pre +
-        max2(b.p_act, 4 * CommandGap) + b.w_act + max2(t.rcd, 4 * CommandGap);
+    b.a_own_rd   = 4 * ((b.o_rd - 1) / 4);
+    b.a_own_wr   = 4 * ((b.o_wr - 1) / 4);
+    b.a_pre      = 4 * ((b.p_rec - 1) / 4);
+    b.a_open_rd  = max2(4 * EventGap, b.a_own_rd);
+    b.a_open_wr  = max2(4 * EventGap, b.a_own_wr);
+    b.a_close_rd = max2(close_offer(b, t), b.a_own_rd);
+    b.a_close_wr = max2(close_offer(b, t), b.a_own_wr);
     return b;
   endfunction
 
@@ -1182,16 +1247,19 @@ package vd_ref_pkg;
         (cfg.pwr.lp_en ? int'(cfg.pwr.lp_wakeup_cycles) : 0);
   endfunction
 
-  // Refresh slot length T_slot(r)
-  function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+  // Refresh slot length before it is cut to the window, scrub lines included
+  function automatic int refresh_slot_need(cfg_t cfg, int unsigned rank);
     timing_t t;
     int      nck;
-    int      slot;
     t = cfg.timing;
     nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 8) + max2(t.rfc, 8) +
-        (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0);
-    slot = ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
-    return min2(slot, frame_window(cfg));
+        (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0) + scrub_slot_nck(cfg);
+    return ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
+  endfunction
+
+  // Refresh slot length T_slot(r)
+  function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+    return min2(refresh_slot_need(cfg, rank), frame_window(cfg));
   endfunction
 
   // Drain before the first grant of an update slot, D_upd
@@ -1261,16 +1329,17 @@ package vd_ref_pkg;
   // Bound in controller cycles of one request class of a hard port
   function automatic int unsigned class_bound(cfg_t cfg, int unsigned port, bound_class_e kind);
     bound_terms_t b;
-    int           a;
+    bit           open;
     int           x_rd;
     int           x;
 
     b = bound_terms(cfg, cfg.port[port].rank);
-    a = (kind inside {BndOpenRd, BndOpenWr, BndOpenPw}) ? b.a_open : b.a_close;
-    x_rd = a + int'(cfg.timing.cl) + 3 + b.c_rd;
+    open = kind inside {BndOpenRd, BndOpenWr, BndOpenPw};
+    x_rd = (open ? b.a_open_rd : b.a_close_rd) + int'(cfg.timing.cl) + 3 + b.c_rd;
     case (kind)
       BndOpenRd, BndCloseRd: x = x_rd;
-      BndOpenWr, BndCloseWr: x = a + int'(cfg.timing.cl) + 3 + b.c_wr;
+      BndOpenWr, BndCloseWr:
+      x = (open ? b.a_open_wr : b.a_close_wr) + int'(cfg.timing.cl) + 3 + b.c_wr;
       default: begin
         int t_rd;
         t_rd = (x_rd - int'(cfg.timing.cl)) / 4;
@@ -1316,9 +1385,11 @@ package vd_ref_pkg;
              b.t_own);
     $display("  C_rd   %4d    C_wr   %4d    W_pa   %4d    W_pre  %4d", b.c_rd, b.c_wr, b.w_pa,
              b.w_pre);
-    $display("  W_act  %4d    P_own  %4d    P_act  %4d", b.w_act, b.p_own, b.p_act);
-    $display("  A open %4d    A close %3d    T_rmw  %4d cycles    T_learn %3d cycles", b.a_open,
-             b.a_close, b.t_rmw, b.t_learn);
+    $display("  W_act  %4d    P_rec  %4d    P_act  %4d", b.w_act, b.p_rec, b.p_act);
+    $display("  O_rd   %4d    O_wr   %4d    A_pre  %4d", b.o_rd, b.o_wr, b.a_pre);
+    $display("  A_own  rd %4d wr %4d    A open  rd %4d wr %4d    A close rd %4d wr %4d",
+             b.a_own_rd, b.a_own_wr, b.a_open_rd, b.a_open_wr, b.a_close_rd, b.a_close_wr);
+    $display("  T_rmw  %4d cycles    T_learn %3d cycles", b.t_rmw, b.t_learn);
     $display("Maintenance terms in cycles");
     $display("  W      %4d    U      %4d    T_a2d  %4d    X_sr   %4d", frame_window(cfg),
              update_slot_len(cfg), act_to_data(cfg, b), sr_exit_term(cfg));
@@ -1380,5 +1451,66 @@ package vd_ref_pkg;
       print_bound_terms(cfg, cfg.port[p].rank);
     end
   endfunction
+
+  // ===========================================================================
+  // Scrubber
+  // ===========================================================================
+
+  // Scrub time of one line in a refresh slot, T_line in nCK, from the
+  // decision of the command before the line to the line's PRE, with rewrite
+  function automatic int scrub_line_time(cfg_t cfg);
+    bound_terms_t b;
+    timing_t      t;
+    t = cfg.timing;
+    b = bound_terms(cfg, 0);
+    return max2(t.rp, 12) + max2(t.rcd, 8) + int'(t.cl) + int'(t.wr) + 4 * b.t_rmw + 2 * b.w_pa +
+        2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr + 10;
+  endfunction
+
+  // Scrub lines of a refresh slot, nCK
+  function automatic int scrub_slot_nck(cfg_t cfg);
+    if (!ScrubEnable || !cfg.refresh.scrub_en) return 0;
+    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg);
+  endfunction
+
+  // Walk position of a rank, a line index that counts bank group, bank, line
+  // column and row from the low bits up
+  localparam int ScrubIndexWidth = 2 + 2 + LineColWidth + RowWidth;
+
+  function automatic dram_loc_t scrub_walk_line(int unsigned rank, longint unsigned index);
+    dram_loc_t                       loc;
+    logic      [ScrubIndexWidth-1:0] i;
+    i         = ScrubIndexWidth'(index);
+    loc.valid = 1'b1;
+    loc.rank  = rank_t'(rank);
+    loc.bg    = i[1:0];
+    loc.ba    = i[3:2];
+    loc.col   = i[4+:LineColWidth];
+    loc.row   = i[4+LineColWidth+:RowWidth];
+    return loc;
+  endfunction
+
+  // ACT, PRE, RD and WR of a rank at the DFI, with bank, row and line column
+  typedef struct {
+    longint unsigned cycle;
+    int              phase;
+    cmd_e            kind;
+    logic [3:0]      bank;
+    row_t            row;
+    lcol_t           col;
+    bit              scrub;
+  } dram_access_t;
+
+  // From the PREA of a slot to its REF, or to the grant of a PHY master
+  typedef struct {
+    int              rank;
+    longint unsigned open;
+    longint unsigned close;
+    cmd_e            close_kind;
+    int unsigned     reads;
+    int unsigned     writes;
+    int unsigned     lines;
+    int unsigned     count;       // SCRUB_COUNT when the phase opened
+  } scrub_phase_t;
 
 endpackage

@@ -402,32 +402,53 @@ task automatic backlog(int unsigned port, int unsigned count, bit write_first, b
   busy_ports--;
 endtask
 
-// Bursts per cycle from 200 cycles after the first CAS to the CAS before
-// which the first port ran out of requests
-function automatic real steady_utilization(longint unsigned last_full,
-                                           output longint unsigned span);
-  longint unsigned from;
-  span = 0;
-  if (u_bound.cas_log.size() == 0) return 0.0;
-  from = u_bound.cas_log[0].cycle + 200;
-  if (last_full <= from) return 0.0;
-  span = last_full - from;
-  return u_bound.utilization(from, last_full);
-endfunction
+int unsigned soft_busy;
+bit          soft_stop;
 
-task automatic run_backlog(bit inphase, bit close, int unsigned count, output real util,
-                           output longint unsigned span);
+// Sequential lines of a soft port, reads and writes alternating. Reads go
+// to lines of their own, so that none waits behind a write the scheduler
+// holds for its drain. They run until the hard ports are done.
+task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
+                           int unsigned delay);
+  longint unsigned first;
+  soft_busy++;
+  repeat (delay) @(posedge clk);
+  first = (port % 2) * 64'h10_0000;
+  for (int unsigned i = 0; i < count && !soft_stop; i++) begin
+    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2));
+    else read_line(port, 8'h4, port_line(port, first + 64'h8_0000 + i / 2));
+  end
+  axi_wait(port, 200000);
+  soft_busy--;
+endtask
+
+// Measurement window: from 200 cycles after the first CAS to the CAS before
+// which the first hard port ran out of requests
+typedef struct {
+  real             util;
+  longint unsigned span;
+  int unsigned     few;
+  int unsigned     gaps;
+  int unsigned     bursts[NumRanks];
+} backlog_result_t;
+
+task automatic run_backlog(bit inphase, bit close, int unsigned count,
+                           output backlog_result_t result);
   longint unsigned last_full;
+  longint unsigned from;
   int unsigned     running;
 
   u_bound.cas_log.delete();
+  u_bound.cand_log.delete();
   u_bound.log_cas = 1'b1;
   for (int p = 0; p < NumPorts; p++) begin
+    if (!active_cfg.port[p].enable) continue;
     fork
       automatic int unsigned port = p;
       automatic bit          first = inphase ? 1'b1 : 1'($urandom_range(1));
       automatic int unsigned delay = inphase ? 0 : $urandom_range(40);
-      backlog(port, count, first, close, delay);
+      if (active_cfg.port[port].hard) backlog(port, count, first, close, delay);
+      else soft_backlog(port, 3 * count, first, delay);
     join_none
   end
   #0;
@@ -436,31 +457,52 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count, output re
   last_full = u_bound.cycle - CmdDelay - 40;
   wait (busy_ports == 0);
   u_bound.log_cas = 1'b0;
-  util = steady_utilization(last_full, span);
+  soft_stop = 1'b1;
+  wait (soft_busy == 0);
+  soft_stop = 1'b0;
+
+  result = '{util: 0.0, span: 0, few: 0, gaps: 0, bursts: '{default: 0}};
+  if (u_bound.cas_log.size() == 0) return;
+  from = u_bound.cas_log[0].cycle + 200;
+  if (last_full <= from) return;
+  result.span = last_full - from;
+  result.util = u_bound.utilization(from, last_full);
+  u_bound.backlog_gaps(from, last_full, result.few, result.gaps);
+  foreach (result.bursts[r]) result.bursts[r] = u_bound.rank_bursts(from, last_full, r);
 endtask
 
-task automatic test_target2(bit inphase);
+task automatic test_target2(bit inphase, string map = "h4");
   cfg_t            cfg;
-  real             util;
   real             target;
-  real             close_util;
-  longint unsigned span;
+  backlog_result_t open_run;
+  backlog_result_t close_run;
+  string           start;
 
-  cfg = make_cfg("h4");
+  cfg = make_cfg(map);
   start_watchdog(300000);
   bring_up(cfg);
   preload_all(1, 8);
-
-  run_backlog(inphase, 1'b0, 400, util, span);
+  start  = inphase ? "in-phase" : "random";
   target = 0.95 * 4.0 / (4.0 + real'(cfg.timing.rtr));
-  $display("target 2 (%s start): data bus utilization %0.3f over %0d cycles, target %0.3f",
-           inphase ? "in-phase" : "random", util, span, target);
-  test_check(span >= 2000, $sformatf("measurement window of %0d cycles, 2000 needed", span));
-  test_check(util >= target, $sformatf("utilization %0.3f below %0.3f", util, target));
 
-  run_backlog(inphase, 1'b1, 100, close_util, span);
-  $display("close requests (%s start): data bus utilization %0.3f over %0d cycles, no target",
-           inphase ? "in-phase" : "random", close_util, span);
+  run_backlog(inphase, 1'b0, 400, open_run);
+  $display("target 2 (%s, %s start): data bus utilization %0.3f over %0d cycles, target %0.3f",
+           map, start, open_run.util, open_run.span, target);
+  $display("target 2 (%s, %s start): bursts of ranks 0 to 3: %0d, %0d, %0d, %0d", map, start,
+           open_run.bursts[0], open_run.bursts[1], open_run.bursts[2], open_run.bursts[3]);
+  $display("target 2 (%s, %s start): fewer than two hard ranks held a CAS candidate in %0d of %0d cycles",
+           map, start, open_run.few, open_run.span);
+  test_check(open_run.span >= 2000, $sformatf("measurement window of %0d cycles, 2000 needed",
+                                               open_run.span));
+  test_check(open_run.util >= target, $sformatf("utilization %0.3f below %0.3f", open_run.util,
+                                                 target));
+  $display("target 2 (%s, %s start): %0d bus gaps over tRTR while every hard rank had a CAS candidate",
+           map, start, open_run.gaps);
+  if (&cfg.rank_hard) test_check(open_run.gaps == 0, "bus gaps while every rank had a CAS candidate");
+
+  run_backlog(inphase, 1'b1, 100, close_run);
+  $display("close requests (%s, %s start): data bus utilization %0.3f over %0d cycles, no target",
+           map, start, close_run.util, close_run.span);
   check_max_latency();
 endtask
 
@@ -775,15 +817,48 @@ endtask
 // ===========================================================================
 // commit_refused: every refusal code
 // ===========================================================================
+// Shadow registers as last written, so each case writes only what it changes
+cfg_t shadow_cfg;
+
+task automatic program_changes(cfg_t cfg);
+  reg_write_t old_list[$];
+  reg_write_t new_list[$];
+  cfg_writes(shadow_cfg, old_list);
+  cfg_writes(cfg, new_list);
+  foreach (new_list[i]) begin
+    if (new_list[i].data != old_list[i].data) reg_write(new_list[i].addr, new_list[i].data);
+  end
+  shadow_cfg = cfg;
+endtask
+
+longint unsigned irq_at;
+longint unsigned refusal_limit = longint'(11 * PclkPeriod / ClkPeriod) + 10 + 50 + 2;
+
 task automatic refuse(string what, cfg_t bad, commit_code_e want);
   commit_code_e code;
   test_check(
       expected_commit(bad) == want, $sformatf(
       "%s: model gives code %0d, the case is written for %0d", what, expected_commit(bad), want));
-  program_cfg(bad);
+  program_changes(bad);
+  irq_at = 0;
+  fork
+    begin
+      @(posedge clk iff irq);
+      irq_at = now_cycle;
+    end
+  join_none
   commit(code);
   $display("commit_refused: %s: code %0d, expected %0d", what, code, want);
   test_check(code == want, $sformatf("%s: commit returned %0d, expected %0d", what, code, want));
+
+  // The COMMIT write ends within 11 pclk and 10 clk cycles, and the check
+  // within 50 more, so the interrupt rises soon after
+  test_check(irq_at > commit_lo && irq_at - commit_lo <= refusal_limit, $sformatf(
+             "%s: interrupt %0d cycles after the COMMIT write began, limit %0d",
+             what,
+             irq_at - commit_lo,
+             refusal_limit
+             ));
 
   // The active configuration still carries traffic
   write_line(0, 8'h00, port_cell(0, 0, 1, 0));
@@ -794,10 +869,14 @@ endtask
 task automatic test_commit_refused();
   cfg_t good;
   cfg_t bad;
+  cfg_t quad;
+  cfg_t wide;
 
   good = make_cfg("h4");
-  start_watchdog(200000);
+  start_watchdog(400000);
   bring_up(good);
+  shadow_cfg = good;
+  reg_write(RegIrqEnable, 32'(1) << IrqCommit);
 
   bad = good;
   bad.port[1].bank_tbl = good.port[0].bank_tbl;
@@ -867,12 +946,94 @@ task automatic test_commit_refused();
   bad.timing.cl = bad.timing.cwl + bad.timing.rtr + 2;
   refuse("overlap and timing, lowest code", bad, CommitOverlap);
 
+  // The check compares pairs of ports, so every pair gets an overlap of its
+  // own: equal windows on each pair, a shared bank on each pair of one rank
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      bad = good;
+      bad.port[q].base = good.port[p].base;
+      refuse($sformatf("windows of ports %0d and %0d", p, q), bad, CommitOverlap);
+    end
+  end
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      if (good.port[q].rank != good.port[p].rank) continue;
+      bad = good;
+      bad.port[q].bank_tbl[5] = good.port[p].bank_tbl[1];
+      refuse($sformatf("bank shared by ports %0d and %0d", p, q), bad, CommitOverlap);
+    end
+  end
+
+  // The same with only the two ports of the pair enabled, and with the
+  // later port's window holding the earlier one's
+  for (int p = 0; p < NumPorts; p++) begin
+    for (int q = p + 1; q < NumPorts; q++) begin
+      bad = good;
+      for (int k = 0; k < NumPorts; k++) bad.port[k].enable = (k == p || k == q);
+      bad.port[q].base = good.port[p].base;
+      refuse($sformatf("windows of ports %0d and %0d alone", p, q), bad, CommitOverlap);
+      bad = good;
+      bad.port[q].size_log2 = 6'd36;
+      bad.port[q].base      = good.port[p].base & 20'hF0000;
+      refuse($sformatf("window of port %0d holds port %0d", q, p), bad, CommitOverlap);
+    end
+  end
+
+  // Four ports on rank 0 with one bank per bank group each, so that ports
+  // that are not neighbours share a rank
+  quad = good;
+  for (int p = 0; p < 4; p++) begin
+    quad.port[p].rank       = 2'd0;
+    quad.port[p].banks_log2 = 3'd2;
+    quad.port[p].bank_tbl   = '0;
+    for (int i = 0; i < 4; i++) quad.port[p].bank_tbl[i] = 4'(4 * i + p);
+  end
+  test_check(expected_commit(quad) == CommitOk, "model refuses four ports on rank 0");
+  for (int p = 0; p < 4; p++) begin
+    for (int q = 0; q < 4; q++) begin
+      if (q == p) continue;
+      bad = quad;
+      bad.port[q].bank_tbl[q] = quad.port[p].bank_tbl[p];
+      refuse($sformatf("bank shared by ports %0d and %0d of rank 0", p, q), bad, CommitOverlap);
+    end
+  end
+
+  // Likewise every pair of used entries, across two tables and within one
+  for (int i = 0; i < (1 << good.port[0].banks_log2); i++) begin
+    for (int j = 0; j < (1 << good.port[1].banks_log2); j++) begin
+      bad = good;
+      bad.port[1].bank_tbl[j] = good.port[0].bank_tbl[i];
+      refuse($sformatf("entry %0d of port 0 in entry %0d of port 1", i, j), bad, CommitOverlap);
+    end
+  end
+  for (int i = 0; i < (1 << good.port[2].banks_log2); i++) begin
+    for (int j = i + 1; j < (1 << good.port[2].banks_log2); j++) begin
+      bad = good;
+      bad.port[2].bank_tbl[j] = good.port[2].bank_tbl[i];
+      refuse($sformatf("entry %0d of port 2 repeated in entry %0d", i, j), bad, CommitOverlap);
+    end
+  end
+
+  // A table of 16 entries on a rank of its own
+  wide = good;
+  wide.port[1].enable = 1'b0;
+  wide.port[0].banks_log2 = 3'd4;
+  for (int i = 0; i < NumBanks; i++) wide.port[0].bank_tbl[i] = 4'(i);
+  test_check(expected_commit(wide) == CommitOk, "model refuses a table of 16 entries");
+  for (int i = 0; i < NumBanks; i++) begin
+    for (int j = i + 1; j < NumBanks; j++) begin
+      bad = wide;
+      bad.port[0].bank_tbl[j] = wide.port[0].bank_tbl[i];
+      refuse($sformatf("entry %0d of 16 repeated in entry %0d", i, j), bad, CommitOverlap);
+    end
+  end
+
   // Budget met exactly
   good.pwr.pd_en[1]       = 1'b1;
   good.pwr.hard_bound[1]  = 16'd100;
   good.pwr.hard_budget[1] = 16'd100 + 16'(pd_exit_cycles(good));
   test_check(expected_commit(good) == CommitOk, "model refuses the good configuration");
-  program_cfg(good);
+  program_changes(good);
   commit_expect(good, CommitOk);
   write_line(3, 8'h00, port_cell(3, 0, 0, 0));
   read_line(3, 8'h01, port_cell(3, 0, 0, 0));

@@ -46,6 +46,7 @@ module tb_arb;
       .soft_pa_i  (soft_pa),
       .maint_i    (maint),
       .hold_i     (hold),
+      .scrub_i    ('0),
       .maint_ack_o(maint_ack),
       .rd_block_i (rd_block),
       .cas_issue_o(cas_issue),
@@ -75,11 +76,27 @@ module tb_arb;
       .check_bound_i(check_bound)
   );
 
+  // Level 2 CAS reference
+  logic check_l2;
+
+  arb_l2_ref u_l2_ref (
+      .clk_i      (clk),
+      .rst_ni     (rst_n),
+      .check_i    (check_l2),
+      .timing_i   (cfg.timing),
+      .rank_of_i  (rank_table),
+      .hard_i     (hard),
+      .soft_rank_i(~cfg.rank_hard),
+      .soft_cas_i (soft_cas),
+      .cas_issue_i(cas_issue),
+      .pa_issue_i (pa_issue)
+  );
+
   // ===========================================================================
   // Test phases
   // ===========================================================================
   typedef enum int {
-    ReleaseHcmd,    // next request the cycle after the last data beat, as vd_hcmd
+    ReleaseHcmd,    // next head two cycles after the last CAS, as vd_hcmd
     ReleaseAtIssue  // next request right after the CAS, held back by activeness
   } release_e;
 
@@ -114,6 +131,8 @@ module tb_arb;
 
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
+
+  assign check_l2 = running && !ph.maint_on;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
@@ -509,8 +528,7 @@ module tb_arb;
         req_busy[p]   = 1'b0;
         if (cycle - req_start[p] > max_wait) max_wait = cycle - req_start[p];
         if (ph.release_mode == ReleaseHcmd) begin
-          int lat = (cas_issue.cmd == CmdRd) ? timing.cl : timing.cwl;
-          next_req_at[p] = cycle + CmdDelay + (cas_issue.phase + lat + 3) / 4 + 2;
+          next_req_at[p] = cycle + 2;
         end else begin
           next_req_at[p] = cycle + 1;
         end
@@ -840,6 +858,7 @@ module tb_arb;
     $display("tb_arb: phase %s tCL %0d tCWL %0d tRTR %0d: %0d requests, longest wait %0d,", p.name,
              t.cl, t.cwl, t.rtr, total_requests(), max_wait);
     $display("tb_arb:   longest wait from CAS queue entry to issue %0d cycles", max_cas_wait);
+    u_l2_ref.print_summary(p.name);
     if (p.soft_on) begin
       $display("tb_arb:   soft CAS %0d, in consecutive cycles %0d", soft_served, soft_b2b);
     end
@@ -996,11 +1015,14 @@ module tb_arb;
           $display("tb_arb: TARGET2 set %s start %s release %s: utilization %0.4f, target %0.4f%s",
                    s ? "random" : "ddr4-3200", start ? "random" : "in-phase",
                    rel ? "hcmd" : "at-issue", util, target, (util >= target) ? "" : "  MISSED");
-          if (!rel && util < target) fail("target 2 missed with an ideal front end");
+          if (util < target) begin
+            fail($sformatf("target 2 missed with the %s front end", rel ? "hard" : "ideal"));
+          end
         end
       end
     end
 
+    if (u_l2_ref.total_checked == 0) fail("the level 2 reference compared no cycle");
     if (arb_fail_pkg::failures != 0) begin
       $display("tb_arb: %0d design assertions failed", arb_fail_pkg::failures);
       errors += arb_fail_pkg::failures;
