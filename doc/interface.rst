@@ -26,10 +26,9 @@ of one BL8 burst, and fills the data bus for one cycle.
 This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
 and read-modify-write, the DFI block and the registers), refresh with ZQ
-calibration and the DFI update slot, power management and the init table
-player (section 14). The soft scheduler and the patrol scrubber are not
-present, and section 15 gives their behaviour for the releases that add
-them.
+calibration and the DFI update slot, power management, the init table player
+(section 14) and the patrol scrubber (section 15). The soft scheduler is not
+present, and section 16 gives its behaviour for the release that adds it.
 
 1.1 Build options
 -----------------
@@ -50,8 +49,8 @@ Two builds are shipped, and they differ as the table below shows.
      - Present
      - Present, on unprotected data
    * - Patrol scrubber
-     - Not in this release
-     - Absent
+     - Present, switched by REF.SCRUB_EN
+     - Absent, REF.SCRUB_EN has no effect
    * - Self-refresh
      - Soft ranks, and every rank for a PHY master request that asks for it
      - Absent. A PHY master request that asks for self-refresh is never
@@ -477,7 +476,7 @@ sends no new line to the back end.
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
 answers each line with DECERR, without a DRAM access. In this release no
 soft rank is served, so a soft port's lines inside its window are held and
-its transactions do not complete (section 15.1).
+its transactions do not complete (section 16.1).
 
 4.4 Responses
 -------------
@@ -669,8 +668,8 @@ address or resource, or states that the order is free.
      - Atomic. No other access to the line comes between its read and its
        write. When the write is withdrawn the line keeps its old value.
    * - Patrol scrub and normal traffic
-     - Atomic. The scrubber works only while every normal request of its rank
-       is held (not in this release).
+     - Atomic. No normal command of the rank is decided between a scrub read
+       and its rewrite (section 15.4).
    * - Commit during traffic
      - Every line sent to the back end before the commit completes under the
        old configuration, and every line sent after it uses the new one. One
@@ -732,9 +731,16 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
      - Write withdrawn, the line counts as SLVERR for BRESP and keeps its
        old value
      - As above
+   * - Correctable ECC error in a scrub read (section 15)
+     - Line rewritten with the corrected data
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable ECC error in a scrub read
+     - Line left as it is in the DRAM
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
    * - Loss of read synchronisation (section 9.6)
      - SLVERR with zero data on every lost read line. The RMW writes of lost
-       RMW reads are withdrawn with SLVERR.
+       RMW reads are withdrawn with SLVERR, and lost scrub reads are not
+       rewritten.
      - RD_SYNC_COUNT, IRQ_STATUS.RD_SYNC, once per loss
    * - APB access to an unmapped address
      - PSLVERR, PRDATA zero, no effect
@@ -758,8 +764,8 @@ set only when the event occurs, and irq_o follows IRQ_STATUS and IRQ_ENABLE
 7.1 ECC events
 --------------
 
-Every line read with ECC enabled, by a normal or an RMW read, gives at most
-one ECC event. The event is uncorrectable when any of the eight beats is
+Every line read with ECC enabled, by a normal, RMW or scrub read, gives at
+most one ECC event. The event is uncorrectable when any of the eight beats is
 uncorrectable, and correctable when no beat is uncorrectable and at least one
 beat was corrected, including a beat with a single check-bit error. The CE
 and UE counters count these events, so a line counts once whatever the number
@@ -1228,7 +1234,7 @@ other relations, so firmware must keep to them.
      - A line fills the data bus for one cycle
    * - tRRD_S <= tRRD_L <= 2 tRRD_S
      - ACT term of the bound (section 12.3)
-   * - 4 tRRD_S <= tFAW <= tRCD + CWL + 16
+   * - 4 tRRD_S <= tFAW <= tRCD + tRP + 9
      - tFAW never holds a hard ACT (section 12.3)
    * - tWTR_S <= tWTR_L
      - Write-to-read spacing
@@ -1262,11 +1268,16 @@ line, then the write of the merged line to the same row. The write is offered
 only once the data path has stored the old line (section 11.8), and it is
 dropped when that read is uncorrectable or lost (section 7).
 
-The next line of a port is accepted no earlier than the cycle after the last
-data beat of the current request's last CAS is on the DRAM bus, that is in
-cycle E + 1 or later, with E from section 12.1. A request whose RMW write is
-withdrawn ends when the withdrawal is known and is not measured, and the next
-line may be accepted from the following cycle. A PREA closes all rows of its
+The next line of a port can be accepted from the cycle after the decision of
+the current request's last CAS, while that CAS's data is still to come. The
+requestor then has no command of the old request left, so each requestor has
+at most one request with commands at the back end. The new request's commands
+are held by the old request's constraints on the requestor (section 11.2),
+which keep its data after the old data on the bus. The old request keeps its
+own end E of section 12.1, and its latency is reported in the cycle after
+that decision. A request whose RMW write is withdrawn ends when the
+withdrawal is known and is not measured, and the next line may be accepted
+from the following cycle. A PREA closes all rows of its
 rank, and the next request to a closed bank issues an ACT first. This holds
 also for a PREA decided in the cycle the request is accepted.
 
@@ -1282,6 +1293,8 @@ CAS, and the pipeline of section 11.8 allows it. Constraints caused by other
 requestors (tRRD, tFAW, tCCD, tWTR, tRTW) and the data bus do not affect
 activeness. For each active head the timing tracker knows the earliest DRAM
 clock at which it is legal and, for a CAS, the earliest start of its data.
+Every decided CAS carries the row it accesses in cas_issue_o.row, for hard,
+soft and scrub CAS alike.
 
 11.3 Level 3
 ------------
@@ -1298,7 +1311,16 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 15.1).
+scheduler (section 16.1).
+
+While scrub_i of the arbiter is set for a rank, the rank takes its candidates
+from the patrol scrubber (section 15.2) instead, whatever its role. The
+maintenance hold of the refresh slot does not stop these candidates, and
+every command issued from them carries source SrcScrub and the scrubber's
+tag. Maintenance commands of the rank keep their place, and levels 2 and 1
+treat the rank as any other. Hard requestors of the rank follow the
+scrubber's PRE and ACT commands in their own banks, so their next command
+matches the bank state after the scrub.
 
 11.4 Level 2 CAS
 ----------------
@@ -1447,8 +1469,9 @@ The bound of a request of rank r depends on these inputs:
 The bound is the reference document's per-type analysis (its sections on
 arbitration rules and worst-case analysis) carried over to the rules of
 section 11. It adds the DDR4 bank-group constraints, 1:4 phase placement, the
-fixed pipeline, the read latency learning and the level 2 CAS rule as built,
-in which a rank that cannot follow keeps its turn. It holds for any traffic
+fixed pipeline, the read latency learning, the level 2 CAS rule as built,
+in which a rank that cannot follow keeps its turn, and the acceptance of a
+port's next line right after its last CAS decision (section 11.1). It holds for any traffic
 of the other ports and ranks, and does not hold while a loss of read
 synchronisation is recovered.
 
@@ -1501,9 +1524,15 @@ table below, and the reasoning behind them follows.
    * - W_act
      - M (tRRD_L + tRRD_S - 1 + W_pa)
      - Wait of an active ACT
-   * - P_own
-     - max(tWR, tRTP - CL - 4, tRAS - tRCD - CWL - 4)
-     - Bank recovery after the previous request
+   * - O_rd
+     - max(CL + 4, CWL + 4 + tWTR_L)
+     - Spacing of a read after the previous request's last CAS
+   * - O_wr
+     - max(CL + 4, tRTW, CWL + 4)
+     - Spacing of a write after the previous request's last CAS
+   * - P_rec
+     - max(CWL + 4 + tWR, tRTP, tRAS - tRCD)
+     - Bank recovery after the previous request's last CAS
    * - P_act
      - max(tRP, tRC - tRAS)
      - PRE to ACT of the bank
@@ -1535,14 +1564,21 @@ which gives W_pa. An active PRE is always legal, so it waits only for the at
 most M - 1 entries ahead of it. An active ACT is held at most M times by tRRD
 windows, each at most tRRD_L + tRRD_S - 1 long because tRRD_L <= 2 tRRD_S
 allows one passing ACT per window, and waits at most M times for level 2.
-Two ACTs of one requestor are at least tRCD + CWL + 16 apart (the CAS, its
-data and CmdDelay come between them), so the relation on tFAW allows one ACT
-per requestor in any tFAW window. With at most four requestors, no fourth ACT
+Outside the refresh and update slots, two ACTs of one requestor are at least
+tRCD + tRP + 9 apart, because the CAS of the first request, the acceptance of
+the next line, the event gap and a PRE come between them. The relation on
+tFAW therefore allows one ACT per requestor in any tFAW window. After a slot,
+T_a2d of section 12.5 counts tFAW in full. With at most four requestors, no fourth ACT
 can then block the ACT of the request.
 
-P_own covers the previous request of the same requestor, which ended at least
-K cycles of decision time before S: its write recovery, its read to
-precharge time and the tRAS of its ACT. T_learn covers one read latency
+The previous request of the same requestor decided its last CAS in cycle
+S - 1 at the latest, so on clock 4 S - 1 or earlier. Its data may still be
+ahead when the new request starts. The requestor's own constraints hold the
+new CAS for O_rd or O_wr after that CAS, which keeps the new burst behind the
+old one and covers the write-to-read time of the requestor's own write. A
+PRE of the new request to the same bank waits P_rec after it for write
+recovery, the read to precharge time and the tRAS of the ACT, which came at
+least tRCD before that CAS. T_learn covers one read latency
 learning (section 9.5), which holds every read, and through FCFS the writes
 queued behind a read, once after each reset.
 
@@ -1553,16 +1589,22 @@ The CAS of a request is offered at most A clocks after the start of cycle S,
 and its data starts at most X clocks after the start of cycle S, both in
 clocks of decision time. A CAS decided in cycle t on phase p starts its data
 at clock 4t + p + L, so the E of section 12.1 is at most
-S + K + floor((X + 3) / 4), which gives the bounds below.
+S + K + floor((X + 3) / 4), which gives the bounds below. A command that
+becomes legal d clocks after clock 4 S - 1 is active from a cycle that starts
+at most 4 floor((d - 1) / 4) clocks after the start of cycle S, which gives
+A_own and A_pre.
 
 ::
 
-   open:    A = 4 V
-   close:   A = max(4 V, P_own - 4 K) + W_pre + max(P_act, 4 G)
-                + W_act + max(tRCD, 4 G)
+   A_own_x = 4 floor((O_x - 1) / 4)
+   A_pre   = 4 floor((P_rec - 1) / 4)
 
-   X_rd    = A + CL + 3 + C_rd
-   X_wr    = A + CL + 3 + C_wr
+   open:    A_x = max(4 V, A_own_x)
+   close:   A_x = max(max(4 V, A_pre) + W_pre + max(P_act, 4 G)
+                      + W_act + max(tRCD, 4 G), A_own_x)
+
+   X_rd    = A_rd + CL + 3 + C_rd
+   X_wr    = A_wr + CL + 3 + C_wr
    bound   = floor((X_x + 3) / 4) + K + T_learn          cycles
 
 A partial write adds its write to the bound of its RMW read:
@@ -1573,8 +1615,9 @@ A partial write adds its write to the bound of its RMW read:
    X_pw    = 4 (t_rd + T_rmw) + CL + 3 + C_wr
    bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
 
-Here X_rd uses the A of the open or close type, and t_rd bounds the decision
-cycle of the RMW read. The bound in nanoseconds is the bound in cycles times
+Here X_rd uses the A_rd of the open or close type, and t_rd bounds the
+decision cycle of the RMW read. The write then waits for its own RMW read by
+T_rmw, which is longer than O_wr. The bound in nanoseconds is the bound in cycles times
 2.5.
 
 12.5 Maintenance terms
@@ -1704,10 +1747,18 @@ values below, in nCK unless marked.
      - 39
      - C_rd, C_wr
      - 430, 402
-     - P_own
-     - 24
-     - A open, close
-     - 8, 146
+     - P_rec
+     - 48
+     - O_rd, O_wr
+     - 36, 26
+   * - A_own_rd, A_own_wr
+     - 32, 24
+     - A_pre
+     - 44
+     - A_rd, A_wr open
+     - 32, 24
+     - A_rd, A_wr close
+     - 178, 178
 
 The bounds of section 12.4 for ports 0 to 5 follow from them and are given
 below. Ports 6 and 7 are soft and have no bound.
@@ -1724,19 +1775,19 @@ below. Ports 6 and 7 are soft and have no bound.
      - Open partial write
      - Close partial write
    * - Bound in cycles
-     - 134
-     - 169
-     - 127
-     - 162
-     - 255
-     - 289
+     - 140
+     - 177
+     - 131
+     - 170
+     - 261
+     - 297
    * - Bound in ns
-     - 335.0
-     - 422.5
-     - 317.5
-     - 405.0
-     - 637.5
-     - 722.5
+     - 350.0
+     - 442.5
+     - 327.5
+     - 425.0
+     - 652.5
+     - 742.5
 
 The largest term is the CAS wait. A rank whose candidate cannot follow keeps
 its turn for up to 4 + tWTR_L + CL after its last write, and each of the
@@ -1769,7 +1820,7 @@ maintenance terms take the values below, in cycles.
      - 9
 
 The complete bounds of ports 0 to 5 are then as follows, in cycles. The
-largest, 1179 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
+largest, 1187 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
 W = 390.
 
 .. list-table:: Complete bound of each hard port of map h3s1
@@ -1782,35 +1833,35 @@ W = 390.
      - ZQ_EN clear, PD_EN clear
      - ZQ_EN clear, PD_EN set
    * - Open read
+     - 1008
+     - 1030
+     - 972
+     - 994
+   * - Close read
+     - 1045
+     - 1067
+     - 1009
+     - 1031
+   * - Open write
+     - 999
+     - 1021
+     - 963
+     - 985
+   * - Close write
+     - 1038
+     - 1060
      - 1002
      - 1024
-     - 966
-     - 988
-   * - Close read
-     - 1037
-     - 1059
-     - 1001
-     - 1023
-   * - Open write
-     - 883
-     - 905
-     - 847
-     - 869
-   * - Close write
-     - 918
-     - 940
-     - 882
-     - 904
    * - Open partial write
-     - 1123
-     - 1145
-     - 1087
-     - 1109
+     - 1129
+     - 1151
+     - 1093
+     - 1115
    * - Close partial write
-     - 1157
-     - 1179
-     - 1121
-     - 1143
+     - 1165
+     - 1187
+     - 1129
+     - 1151
 
 With LP_EN set, T_pd grows by max(LP_WAKEUP_CYCLES + 2, 4) and T_slot(r) by
 LP_WAKEUP_CYCLES for every rank with PD_EN set. When the PHY never asks for
@@ -1849,11 +1900,11 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
        with cke low on the soft rank. A register load counts when a wide
        data register of a port or of the ECC pipeline takes new data in a
        cycle without a transfer. The soft traffic needs the soft scheduler
-       (section 15.1).
+       (section 16.1).
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Needs the soft scheduler (section 15.1).
+       Peak is one line per cycle. Needs the soft scheduler (section 16.1).
 
 14 Refresh, power and initialisation
 ====================================
@@ -2205,13 +2256,151 @@ This release has the limitations below.
   and relies on the refresh slots for it. REF_EN must be set whenever the PHY
   may ask for self-refresh.
 
-15 Units not in this release
+15 Patrol scrub
+===============
+
+The patrol scrubber reads the lines of each rank in turn inside the rank's
+refresh slots (section 14.2) and writes back every line in which it corrected
+an error, so a single-bit error is removed before a second error in the same
+beat makes the line uncorrectable. It runs in the full build while REF.REF_EN
+and REF.SCRUB_EN are set and SCRUB_COUNT is not zero. In each refresh slot of
+a rank it reads up to SCRUB_COUNT lines between the slot's PREA and its REF,
+while every normal command of the rank is held. Scrub commands take the
+rank's place at level 2 like the rank's own candidates, and they follow every
+timing rule of section 10.
+
+15.1 Line sequence
+------------------
+
+Each line is scrubbed by the commands below, in this order, all to one bank
+and row of the rank. The table also gives when each command is offered to
+the arbiter.
+
+.. list-table:: Commands of one scrub line
+   :header-rows: 1
+   :widths: 12 48 40
+
+   * - Command
+     - Offered
+     - Note
+   * - ACT
+     - From the second cycle after the slot's PREA is decided, and from the
+       cycle after the previous line's PRE is decided
+     - Not offered once the slot's stop point is reached
+   * - RD
+     - From cycle t + max(1, floor((p + tRCD) / 4) - 1), with t the decision
+       cycle and p the phase of the ACT
+     - Held like any read during read latency learning and recovery
+       (section 9.5)
+   * - WR
+     - Once the read's line has been decoded with at least one corrected beat
+       and no uncorrectable beat
+     - Data is the corrected line with its ECC computed afresh
+   * - PRE
+     - After the WR is decided, or once the read's outcome needs no rewrite
+     - Closes the bank, so the slot ends with every bank precharged
+
+A slot reads SCRUB_COUNT lines unless it reaches its stop point first, which
+the refresh slot sets at the latest cycle in which a line can start and
+still end inside the slot. A line starts when its ACT is decided, and the ACT
+of the last line can be decided in the cycle in which the stop point is
+reached. A started line always runs to its PRE. The REF of the slot follows
+the PRE of the last line.
+
+Scrub CAS commands carry no port. They count in PERF_BUSYr and not in
+PERF_LINESp (section 8.8).
+
+15.2 Slot term
+--------------
+
+Each scrub line adds at most T_line to N_slot of section 14.2. T_line runs
+from the decision of the command before the line (the slot's PREA or the
+previous line's PRE) to the decision of the line's PRE. It covers a line with
+a rewrite, which is the longest case, and uses the terms of section 12.3:
+
+::
+
+   T_line = max(tRP, 12) + max(tRCD, 8) + CL + tWR + 4 T_rmw + 2 W_pa
+            + 2 (R - 1) T_turn + Q_rd + Q_wr + 10                      nCK
+
+The ACT and the PRE each wait at most W_pa at level 2. The read's data starts
+at most CL + 3 + (R - 1) T_turn + Q_rd after the read is offered, as for a
+single requestor in section 12.3. The rewrite is offered at most T_rmw cycles
+after the read is decided, the same delay as an RMW write, and its data starts
+at most CL + 3 + (R - 1) T_turn + Q_wr after that. The PRE becomes legal
+4 + tWR after the rewrite's data starts. For DDR4-3200 with R = 4 and the DFI
+values of section 12.6, T_line is 612 nCK (153 cycles).
+
+A scrub read held by read latency learning can end the slot up to T_learn
+cycles late, which the bound of section 12.4 already counts once. A slot in
+which read synchronisation is lost is not bounded (section 12.2).
+
+15.3 Outcomes
+-------------
+
+The outcome of a scrub line depends on its read as the table below gives.
+The ECC event is the one of section 7.1, so the log holds the rank, bank
+group, bank, row and line column of the line, and the beat and syndrome of
+the event.
+
+.. list-table:: Scrub read outcomes
+   :header-rows: 1
+   :widths: 26 34 40
+
+   * - Read
+     - Line in the DRAM
+     - Log, counter and interrupt
+   * - No error
+     - Unchanged, no WR
+     - None
+   * - Correctable error
+     - Rewritten corrected before the PRE
+     - CE log, CE_COUNT, IRQ_STATUS.ECC_CE if CE_IRQ_EN
+   * - Uncorrectable error
+     - Left as it is, no WR
+     - UE log, UE_COUNT, IRQ_STATUS.ECC_UE if UE_IRQ_EN
+   * - Lost to a loss of read synchronisation (section 9.6)
+     - Unchanged, no WR
+     - None beyond the loss itself
+
+With ECC.ECC_EN clear no error is found and no line is rewritten.
+
+15.4 Rewrite hazard
+-------------------
+
+A port write to a scrubbed line never falls between the scrub read and its
+rewrite, so the rewrite never replaces newer data with the old corrected
+line. Every normal command of the rank is held from the first cycle of its
+refresh slot until after the scrub. On a hard rank the slot holds the rank
+for its full length T_slot(r), and on a soft rank until its last command, the
+REF, is decided (section 14.2). On both, the scrub commands lie between the
+slot's PREA and its REF. A port write decided before the slot has its data
+in the DRAM before the PREA, because the PREA waits for tWR. A port write
+decided after the slot overwrites the rewritten line like any later write.
+
+On a hard rank the scrub runs inside the fixed slot, which T_line sizes, so
+it adds nothing to the latency bound beyond the refresh term of section 12.5.
+On a soft rank the slot, and the scrub with it, is postponed while the rank
+is busy (section 14.2), so scrub reads yield to port traffic.
+
+15.5 Walk order
+---------------
+
+Each rank has its own walk position, a 28-bit line index that a core reset
+sets to zero and a commit leaves unchanged. The index holds the bank group in
+bits 1:0, the bank in bits 3:2, the line column in bits 10:4 and the row in
+bits 27:11, so consecutive lines of a slot are in different bank groups. The
+index advances by one with the PRE of every started line, including a line
+whose read was lost, and wraps from the last line of the rank to line 0. A
+full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
+
+16 Units not in this release
 ============================
 
-The units below are not present in this release. Their interfaces are in
-place and tied idle, and their externally visible behaviour is fixed here.
+The unit below is not present in this release. Its interfaces are in place
+and tied idle, and its externally visible behaviour is fixed here.
 
-15.1 Soft scheduler
+16.1 Soft scheduler
 -------------------
 
 Each soft rank gets a pool of 32 line requests filled at one line per cycle,
@@ -2225,22 +2414,3 @@ a soft rank keeps its turn (section 11.4), its next CAS is the candidate it
 offered second, which is not a read behind a write.
 Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
 one. In BUILD=min each soft rank is served in FCFS order.
-
-15.2 Patrol scrubber
---------------------
-
-In each refresh slot of a rank, before the REF, the scrubber reads
-SCRUB_COUNT lines in address order and rewrites a line in which it corrected
-an error. Its CAS commands use the rank's level 2 turn and its reads follow
-the rules of any read. Each line adds at most T_line to N_slot of section
-14.2, an ACT, a read, a rewrite and a PRE with the CAS waits of a single
-requestor:
-
-::
-
-   T_line = 2 W_pa + tRCD + tRP + tWR + 2 (CL + 3) + 8
-            + 2 (R - 1) T_turn + Q_rd + Q_wr                         nCK
-
-A commit whose count does not fit the slot is refused with ScrubFit (code 5),
-and scrubbing stops at the end of the slot. The scrubber is absent in
-BUILD=min.
