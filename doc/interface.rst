@@ -1964,8 +1964,10 @@ command as soon as the timing set allows:
 ZQ_INTERVAL 0 acts as 1. The slots of each rank are counted from reset, or from
 the commit that last set ZQ_EN after it was clear, so with ZQ_INTERVAL 4 the
 fourth, eighth and every later fourth slot of the rank carry a ZQCS. A rank in
-power-down takes a PDX first (section 14.4). A rank whose STATUS.CKE_LOW bit
-is set takes no slot, and its window stays empty.
+power-down takes a PDX first (section 14.4). A slot that meets a soft rank
+in its own self-refresh completes its commands without a command on the DFI
+(section 14.5). A rank whose STATUS.CKE_LOW bit is set takes no slot, and its
+window stays empty.
 
 The scrub phase hands the rank to the patrol scrubber, which reads and
 rewrites up to SCRUB_COUNT lines (section 15.2) while the rank stays held for
@@ -2006,17 +2008,22 @@ command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
    T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
    N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
                + ZQ_EN (tZQCS + W_pa)
-               + SCRUB_EN SCRUB_COUNT T_line                         nCK
+               + SCRUB_EN (SCRUB_COUNT T_line + 16)                  nCK
    T_wake    = ceil((tCKE + tXP) / 4) + 8
                + LP_EN LP_WAKEUP_CYCLES                              cycles
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
-   S_stop    = ceil((T_line + W_pa + max(tRFC, 8)
-                     + ZQ_EN (tZQCS + W_pa)) / 4) + 4                cycles
+   S_stop    = ceil((T_line + max(tRFC, 8)
+                     + ZQ_EN (tZQCS + W_pa)) / 4) + 2                cycles
 
 with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
 time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
-BUILD=min. T_close covers the last command before the slot, and T_wake a rank
-that must leave power-down first. A commit for which ceil(N_slot / 4) +
+BUILD=min, and as 0 when SCRUB_COUNT is 0. T_close covers the last command
+before the slot, and T_wake a rank that must leave power-down first. The 16
+nCK of the scrub term cover the request pipeline from the PREA to the first
+ACT and from the last PRE to the REF. A line whose ACT is decided in the first
+cycle of scrub_stop still has its PRE, the REF, tRFC and the ZQCS inside the
+slot, so every programmed line runs even when the PREA waits the whole
+T_close. A commit for which ceil(N_slot / 4) +
 PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
 8.4), so the cut to W applies only in the six cycles after a commit.
 
@@ -2227,11 +2234,11 @@ this section are as follows.
      - 13 cycles
      - Refresh slot of a rank with PD_EN set, LP_EN clear
    * - T_line
-     - 558 nCK
-     - One scrub line, adds 140 cycles per line to T_slot(r)
+     - 612 nCK
+     - One scrub line (section 15.2)
    * - S_stop
-     - 324 cycles
-     - Scrub stop with ZQ_EN set (288 with ZQ_EN clear)
+     - 332 cycles
+     - Scrub stop with ZQ_EN set (295 with ZQ_EN clear)
    * - D_upd
      - 14 cycles
      - Update slot drain
@@ -2243,7 +2250,7 @@ this section are as follows.
      - DFI low-power entry
 
 Section 12.6 gives T_slot(r) for DDR4-3200 without scrub lines. One scrub
-line makes it 344 cycles with ZQ_EN set and 308 with ZQ_EN clear (PD_EN
+line makes it 361 cycles with ZQ_EN set and 325 with ZQ_EN clear (PD_EN
 clear), and two lines exceed W, which a commit refuses.
 
 14.9 Limitations

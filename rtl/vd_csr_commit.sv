@@ -278,8 +278,8 @@ module vd_csr_commit
 
       base_q        <= slot_base_nck(shadow_i.timing, close_q, shadow_i.refresh.zq_en);
       turn_q        <= slot_turn(shadow_i.timing, q_rd_q, q_wr_q);
-      line_q        <= slot_line_nck(shadow_i.timing, q_rd_q, q_wr_q, turn_q);
-      scrub_nck_q   <= scrub_on_q ? slot_nck_t'(scrub_count_q) * line_q : '0;
+      line_q        <= slot_line_nck(shadow_i.timing, shadow_i.dfi, q_rd_q, q_wr_q, turn_q);
+      scrub_nck_q   <= scrub_on_q ? slot_scrub_nck(scrub_count_q, line_q) : '0;
       slot_nck_q    <= base_q + scrub_nck_q;
       slot_cycles_q <= (slot_nck_q + slot_nck_t'(NumPhases - 1)) >> 2;
     end

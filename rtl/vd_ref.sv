@@ -54,8 +54,9 @@ module vd_ref
 
   // Last phase of a command and its burst after the DFI latencies, nCK
   localparam slot_nck_t DrainMargin = slot_nck_t'(8);
-  // Cycles from the scrubber's last decision to the decision of the REF
-  localparam cyc_t StopMargin = cyc_t'(3);
+  // The last line's ACT may still be decided in the first stop cycle, and
+  // its data phases round up by one more cycle
+  localparam cyc_t StopMargin = cyc_t'(1);
   localparam credit_t CreditMax = 5'sd8;
   localparam credit_t CreditMin = -5'sd8;
   localparam credit_t CreditTop = 5'sd15;
@@ -120,8 +121,7 @@ module vd_ref
     wake_d     = to_cycles(exit_nck) + cyc_t'(8);
     if (cfg_i.pwr.lp_en) wake_d = wake_d + cyc_t'(cfg_i.pwr.lp_wakeup_cycles);
     scrub_on_d = ScrubEnable && cfg_i.refresh.scrub_en && (cfg_i.refresh.scrub_count != '0);
-    rfc_zq_d = vd_reg_pkg::SlotPaWait +
-        vd_reg_pkg::slot_max(slot_nck_t'(cfg_i.timing.rfc), vd_reg_pkg::SlotNextGap) +
+    rfc_zq_d = vd_reg_pkg::slot_max(slot_nck_t'(cfg_i.timing.rfc), vd_reg_pkg::SlotNextGap) +
         (cfg_i.refresh.zq_en ? slot_nck_t'(cfg_i.timing.zqcs) + vd_reg_pkg::SlotPaWait : '0);
   end
 
@@ -168,10 +168,12 @@ module vd_ref
       // Slot without scrub, and the scrub line in two steps
       base_q        <= vd_reg_pkg::slot_base_nck(cfg_i.timing, close_q, cfg_i.refresh.zq_en);
       turn_q        <= vd_reg_pkg::slot_turn(cfg_i.timing, q_rd_q, q_wr_q);
-      line_q        <= vd_reg_pkg::slot_line_nck(cfg_i.timing, q_rd_q, q_wr_q, turn_q);
+      line_q        <= vd_reg_pkg::slot_line_nck(cfg_i.timing, cfg_i.dfi, q_rd_q, q_wr_q, turn_q);
 
-      // Every scrub line of the slot, and the tail after the last one
-      scrub_nck_q   <= scrub_on_q ? slot_nck_t'(scrub_count_q) * line_q : '0;
+      // Every scrub line of the slot, and the time after the ACT of a line
+      // that starts at the stop point. The tRP and level 2 wait that T_line
+      // holds ahead of its ACT stand in for those of the REF.
+      scrub_nck_q   <= scrub_on_q ? vd_reg_pkg::slot_scrub_nck(scrub_count_q, line_q) : '0;
       tail_nck_q    <= line_q + rfc_zq_q;
       ref_nck_q     <= base_q + scrub_nck_q;
 

@@ -166,6 +166,10 @@ package vd_reg_pkg;
     return (a > b) ? a : b;
   endfunction
 
+  // The scrub phase adds its lines and this much for the PREA to ACT and
+  // PRE to REF hand-overs, whose request pipeline tRP does not always cover
+  localparam slot_nck_t SlotScrubMargin = slot_nck_t'(16);
+
   // One less, stopping at zero for an unset timing set
   function automatic slot_nck_t slot_less(input slot_nck_t a);
     return (a == '0) ? '0 : a - slot_nck_t'(1);
@@ -222,19 +226,30 @@ package vd_reg_pkg;
     return slot_max(q_rd, q_wr) + g_2 + d + slot_nck_t'(t.rtr) + slot_nck_t'(7);
   endfunction
 
-  // T_line, one scrub line: ACT, read, rewrite and PRE with the CAS waits of
-  // a single requestor among NumRanks ranks
-  function automatic slot_nck_t slot_line_nck(input timing_t t, input slot_nck_t q_rd,
-                                              input slot_nck_t q_wr, input slot_nck_t turn);
+  // T_line, one scrub line from the command before it to its PRE, with a
+  // rewrite and the CAS waits of a single requestor among NumRanks ranks.
+  // The rewrite follows the read by T_rmw cycles, as an RMW write does.
+  function automatic slot_nck_t slot_line_nck(input timing_t t, input dfi_cfg_t dfi,
+                                              input slot_nck_t q_rd, input slot_nck_t q_wr,
+                                              input slot_nck_t turn);
+    slot_nck_t rmw_cycles;
     slot_nck_t fixed;
     slot_nck_t turns;
-    fixed = slot_nck_t'(2) * SlotPaWait + slot_nck_t'(t.rcd) + slot_nck_t'(t.rp)
-          + slot_nck_t'(t.wr) + slot_nck_t'(2) * (slot_nck_t'(t.cl) + slot_nck_t'(3))
-          + slot_nck_t'(8);
+    rmw_cycles = slot_nck_t'(CmdDelay) + ((slot_nck_t'(6) + slot_nck_t'(dfi.trddata_en)
+               + slot_nck_t'(dfi.tphy_rdlat)) >> 2) + slot_nck_t'(3 + RmwStoreDelay + 2);
+    fixed = slot_max(slot_nck_t'(t.rp), slot_nck_t'(12)) + slot_max(slot_nck_t'(t.rcd),
+                                                                  slot_nck_t'(8))
+          + slot_nck_t'(t.cl) + slot_nck_t'(t.wr) + slot_nck_t'(4) * rmw_cycles
+          + slot_nck_t'(2) * SlotPaWait + slot_nck_t'(10);
     turns = slot_nck_t'(2 * (NumRanks - 1)) * turn;
     return fixed + turns + q_rd + q_wr;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
+
+  // Scrub lines of one slot
+  function automatic slot_nck_t slot_scrub_nck(input logic [3:0] count, input slot_nck_t line);
+    return slot_nck_t'(count) * line + SlotScrubMargin;
+  endfunction
 
   // ---------------------------------------------------------------------------
   // Register map, byte addresses on APB

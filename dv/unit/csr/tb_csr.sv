@@ -302,19 +302,23 @@ module tb_csr;
 
   function automatic int slot_cycles(cfg_t c, int rank);
     timing_t t;
-    int d, q_rd, q_wr, g_2, turn, line, nck, wake;
+    int d, q_rd, q_wr, g_2, turn, rmw, line, nck, wake;
     t    = c.timing;
     d    = imax(int'(t.cl) - int'(t.cwl), 0);
     q_rd = imax(int'(t.ccd_l), 4 + int'(t.wtr_l) + int'(t.cl)) + int'(t.rtr) - 1;
     q_wr = imax(int'(t.ccd_l), imax(int'(t.rtw) - d, 0)) + d + int'(t.rtr) - 1;
     g_2  = imax(imax(int'(t.ccd_l), imax(int'(t.rtw) - d, 0)), int'(t.wtr_l) - int'(t.wtr_s));
     turn = imax(q_rd, q_wr) + g_2 + d + int'(t.rtr) + 7;
-    line = 2 * 17 + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 + 6 * turn +
-        q_rd + q_wr;
+    rmw  = CmdDelay + (6 + int'(c.dfi.trddata_en) + int'(c.dfi.tphy_rdlat)) / 4 + 3 + RmwStoreDelay
+        + 2;
+    line = imax(int'(t.rp), 12) + imax(int'(t.rcd), 8) + int'(t.cl) + int'(t.wr) + 4 * rmw +
+        2 * 17 + 6 * turn + q_rd + q_wr + 10;
     nck = imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 4) +
         2 * 17 + imax(int'(t.rp), 8) + imax(int'(t.rfc), 8);
     if (c.refresh.zq_en) nck += int'(t.zqcs) + 17;
-    if (ScrubEnable && c.refresh.scrub_en) nck += int'(c.refresh.scrub_count) * line;
+    if (ScrubEnable && c.refresh.scrub_en && c.refresh.scrub_count != 0) begin
+      nck += int'(c.refresh.scrub_count) * line + 16;
+    end
     wake = (int'(t.cke) + int'(t.xp) + 3) / 4 + 8;
     if (c.pwr.lp_en) wake += int'(c.pwr.lp_wakeup_cycles);
     return (nck + 3) / 4 + (c.pwr.pd_en[rank] ? wake : 0);

@@ -61,18 +61,24 @@ package ref_tb_pkg;
     return imax(int'(t.ccd_l), imax(int'(t.rtw) - bound_d(t), 0)) + bound_d(t) + int'(t.rtr) - 1;
   endfunction
 
-  // One scrub line, T_line
-  function automatic int line_nck(input timing_t t);
-    int g_2, turn;
+  // One scrub line, T_line, with the RMW delay T_rmw in cycles
+  function automatic int line_nck(input cfg_t c);
+    timing_t t;
+    int g_2, turn, rmw;
+    t = c.timing;
     g_2 =
         imax(imax(int'(t.ccd_l), imax(int'(t.rtw) - bound_d(t), 0)), int'(t.wtr_l) - int'(t.wtr_s));
     turn = imax(turn_rd(t), turn_wr(t)) + g_2 + bound_d(t) + int'(t.rtr) + 7;
-    return 2 * PaWait + int'(t.rcd) + int'(t.rp) + int'(t.wr) + 2 * (int'(t.cl) + 3) + 8 +
-        2 * (NumRanks - 1) * turn + turn_rd(
+    rmw  = CmdDelay + (6 + int'(c.dfi.trddata_en) + int'(c.dfi.tphy_rdlat)) / 4 + 3 + RmwStoreDelay + 2;
+    return imax(
+        int'(t.rp), 12
+    ) + imax(
+        int'(t.rcd), 8
+    ) + int'(t.cl) + int'(t.wr) + 4 * rmw + 2 * PaWait + 2 * (NumRanks - 1) * turn + turn_rd(
         t
     ) + turn_wr(
         t
-    );
+    ) + 10;
   endfunction
 
   function automatic bit scrub_on(input cfg_t c);
@@ -90,13 +96,16 @@ package ref_tb_pkg;
   function automatic int slot_nck(input cfg_t c);
     int nck;
     nck = close_nck(c.timing) + PaWait + imax(int'(c.timing.rp), 8) + tail_nck(c);
-    if (scrub_on(c)) nck += int'(c.refresh.scrub_count) * line_nck(c.timing);
+    if (scrub_on(c)) nck += int'(c.refresh.scrub_count) * line_nck(c) + 16;
     return nck;
   endfunction
 
   // Cycles at the end of a slot in which no scrub line may start
   function automatic int stop_cycles(input cfg_t c);
-    return ceil4(line_nck(c.timing) + tail_nck(c)) + 4;
+    int nck;
+    nck = line_nck(c) + imax(int'(c.timing.rfc), 8);
+    if (c.refresh.zq_en) nck += int'(c.timing.zqcs) + PaWait;
+    return ceil4(nck) + 2;
   endfunction
 
   // Power-down exit of the latency bound, in cycles

@@ -182,14 +182,14 @@ module tb_ref;
         if (scrub_start[r]) begin
           scrub_busy[r] <= 1'b1;
           scrub_lines[r] = 1;
-          scrub_left[r]  = $urandom_range(4, imax(4, line_nck(cfg.timing) / 4));
+          scrub_left[r]  = $urandom_range(4, imax(4, line_nck(cfg) / 4));
           scrub_windows++;
         end else if (scrub_busy[r]) begin
           if (scrub_left[r] > 0) begin
             scrub_left[r]--;
           end else if (!scrub_stop[r] && scrub_lines[r] < int'(cfg.refresh.scrub_count)) begin
             scrub_lines[r]++;
-            scrub_left[r] = $urandom_range(4, imax(4, line_nck(cfg.timing) / 4));
+            scrub_left[r] = $urandom_range(4, imax(4, line_nck(cfg) / 4));
           end else begin
             scrub_busy[r] <= 1'b0;
           end
@@ -350,7 +350,7 @@ module tb_ref;
         slot_cycles(cfg, 0), update_cycles(cfg), drain_cycles(cfg));
     $display("tb_ref: power-down ranks %b, wake %0d cycles", cfg.pwr.pd_en, wake_cycles(cfg));
     $display("tb_ref: scrub %0d lines of %0d nCK, stop %0d cycles before the slot end", scrub_on(
-             cfg) ? cfg.refresh.scrub_count : 0, line_nck(cfg.timing), stop_cycles(cfg));
+             cfg) ? cfg.refresh.scrub_count : 0, line_nck(cfg), stop_cycles(cfg));
     $display("tb_ref: tRAS %0d tRTP %0d CWL %0d tWR %0d tRP %0d tRFC %0d tZQCS %0d tXS %0d",
              cfg.timing.ras, cfg.timing.rtp, cfg.timing.cwl, cfg.timing.wr, cfg.timing.rp,
              cfg.timing.rfc, cfg.timing.zqcs, cfg.timing.xs);
