@@ -199,7 +199,8 @@ package vd_reg_pkg;
   // Q_rd, a turn that ends with a read
   function automatic slot_nck_t slot_q_rd(input timing_t t);
     slot_nck_t g_rd;
-    g_rd = slot_max(slot_nck_t'(t.ccd_l), slot_nck_t'(4) + slot_nck_t'(t.wtr_l) + slot_nck_t'(t.cl));
+    g_rd = slot_max(slot_nck_t'(t.ccd_l),
+                    slot_nck_t'(4) + slot_nck_t'(t.wtr_l) + slot_nck_t'(t.cl));
     return slot_less(g_rd + slot_nck_t'(t.rtr));
   endfunction
 
@@ -237,8 +238,8 @@ package vd_reg_pkg;
     slot_nck_t turns;
     rmw_cycles = slot_nck_t'(CmdDelay) + ((slot_nck_t'(6) + slot_nck_t'(dfi.trddata_en)
                + slot_nck_t'(dfi.tphy_rdlat)) >> 2) + slot_nck_t'(3 + RmwStoreDelay + 2);
-    fixed = slot_max(slot_nck_t'(t.rp), slot_nck_t'(12)) + slot_max(slot_nck_t'(t.rcd),
-                                                                  slot_nck_t'(8))
+    fixed = slot_max(slot_nck_t'(t.rp), slot_nck_t'(12))
+          + slot_max(slot_nck_t'(t.rcd), slot_nck_t'(8))
           + slot_nck_t'(t.cl) + slot_nck_t'(t.wr) + slot_nck_t'(4) * rmw_cycles
           + slot_nck_t'(2) * SlotPaWait + slot_nck_t'(10);
     turns = slot_nck_t'(2 * (NumRanks - 1)) * turn;
