@@ -2207,9 +2207,9 @@ dfi_phymstr_ack. The handoff is the only PHY master request served outside
 an update slot. The player holds every rank while it runs and spaces its
 commands by the active timing set, which must be committed first. The table
 must raise cke on every rank with a Cke entry. A rank that the player leaves
-with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot, the
-PREA step of a commit passes it by, and a commit whose configuration uses it
-is refused with CkeLow (section 8.4), so no request to it is left waiting.
+with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot and no
+normal command, the PREA step of a commit passes it by, and a commit whose
+configuration uses it is refused with CkeLow (section 8.4).
 
 14.8 Values for DDR4-3200
 -------------------------
