@@ -26,10 +26,6 @@ The table lists the tests that fail on the current design.
        With some random starts the rank in turn waits on its own
        write-to-read time while no other rank has a CAS ready, and the bus
        idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
-   * - ``ecc_single_double`` seed 1
-     - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
-       The arbiter does not carry the row in its CAS decision, and the data
-       path logs the row from it.
    * - ``pd_slot`` seed 1, full build
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
@@ -85,10 +81,6 @@ The table lists the parts of the specification that this release lacks.
      - Built with its own bench (``unit_soft``, in CI) but not connected in
        vd_ddrc. A line from a soft port is never accepted, so traffic to a
        soft port stalls.
-   * - Patrol scrubber
-     - Built in vd_dp with its own bench (``unit_dp``, in CI) but not started
-       at the top level. The refresh slot has no scrub start or stop yet, is
-       sized for no scrub lines, and the ScrubFit commit check is absent.
    * - Coverage and formal in CI
      - Not yet in CI, because the soft scheduler does not run at the top
        level. The SymbiYosys setup in ``formal/`` was run by hand: command
@@ -138,6 +130,13 @@ The table lists faults found by reading the design that no test shows yet.
      - The 4 KB crossing warning measures an unaligned INCR burst from its
        unaligned start address and can warn on a legal burst. It is a
        warning only and changes no check.
+   * - Scrub line in the refresh slot
+     - Section 14.8 of the specification and vd_ref size a scrub line with
+       the earlier per-line term (558 nCK at DDR4-3200), which takes the
+       read-to-rewrite time as CL + 3. Section 15.2 derives T_line from the
+       scrubber as built, with the read return time T_rmw (612 nCK). Under
+       the worst level 2 wait a slot with a rewrite can then end up to
+       54 nCK per line after its stop point allows.
    * - Latency bound
      - The bound is safe but large (134 cycles for an open read without
        maintenance, 1002 with refresh and the update slot, ``make bound``).
