@@ -1314,7 +1314,9 @@ every command issued from them carries source SrcScrub and the scrubber's
 tag. Maintenance commands of the rank keep their place, and levels 2 and 1
 treat the rank as any other. Hard requestors of the rank follow the
 scrubber's PRE and ACT commands in their own banks, so their next command
-matches the bank state after the scrub.
+matches the bank state after the scrub. A requestor's head reflects such a
+command from the second cycle after its decision, which is always within the
+hold of the refresh slot.
 
 11.4 Level 2 CAS
 ----------------

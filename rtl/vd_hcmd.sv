@@ -44,6 +44,7 @@ module vd_hcmd
     rank_t rank;
     bank_t bank;
     row_t  row;
+    src_e  src;
   } pa_cmd_t;
 
   pa_cmd_t                              pa_q;
@@ -61,6 +62,7 @@ module vd_hcmd
       pa_q.rank  <= pa_issue_i.rank;
       pa_q.bank  <= {pa_issue_i.bg, pa_issue_i.ba};
       pa_q.row   <= pa_issue_i.row;
+      pa_q.src   <= pa_issue_i.src;
     end
   end
 
@@ -193,17 +195,24 @@ module vd_hcmd
     assign head_row   = head_o[p].row;
     assign head_cas   = head_valid && (head_cmd == CmdRd || head_cmd == CmdWr);
 
+    // A head follows a scrub command in its bank one cycle late
+    logic head_settled;
+
+    assign head_settled = !(pa_q.valid && pa_q.src == SrcScrub && pa_q.rank == head_rank &&
+                            pa_q.bank == head_bank);
+
     `VD_ASSERT(a_req_hard, !req_valid_i[p] || cfg_i.port[p].hard, clk_i, rst_ni)
     `VD_ASSERT(a_req_rank, !req_valid_i[p] || req_i[p].rank == cfg_i.port[p].rank, clk_i, rst_ni)
-    `VD_ASSERT(
-        a_head_cas_open,
-        !head_cas || (open_eff[head_rank][head_bank] && row_eff[head_rank][head_bank] == head_row),
-        clk_i, rst_ni)
+    `VD_ASSERT(a_head_cas_open,
+               !(head_cas && head_settled) ||
+               (open_eff[head_rank][head_bank] && row_eff[head_rank][head_bank] == head_row),
+               clk_i, rst_ni)
     `VD_ASSERT(a_head_act_closed,
-               !(head_valid && head_cmd == CmdAct) || !open_eff[head_rank][head_bank], clk_i,
-               rst_ni)
+               !(head_valid && head_settled && head_cmd == CmdAct) ||
+               !open_eff[head_rank][head_bank],
+               clk_i, rst_ni)
     `VD_ASSERT(a_head_pre_miss,
-               !(head_valid && head_cmd == CmdPre) ||
+               !(head_valid && head_settled && head_cmd == CmdPre) ||
                (open_eff[head_rank][head_bank] && row_eff[head_rank][head_bank] != head_row),
                clk_i, rst_ni)
   end

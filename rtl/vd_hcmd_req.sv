@@ -126,23 +126,14 @@ module vd_hcmd_req
   // Bank state of a new request
   // ===========================================================================
   // The request type counts the commands decided before this cycle, while the
-  // command sequence also sees a PREA, or a scrub PRE or ACT, decided in it.
+  // command sequence also sees a PREA decided in it.
   bank_e bank_new;
   logic  open_new;
 
   assign open_new = lookup_open_i && (lookup_row_i == req_i.row);
 
-  logic pa_on_new;
-
-  assign pa_on_new = pa_issue_i.valid && (pa_issue_i.rank == req_i.rank) &&
-                     (pa_issue_i.bg == req_i.bg) && (pa_issue_i.ba == req_i.ba);
-
   always_comb begin
-    if (prea_new || (pa_on_new && pa_issue_i.cmd == CmdPre)) begin
-      bank_new = BankClosed;
-    end else if (pa_on_new && pa_issue_i.cmd == CmdAct) begin
-      bank_new = (pa_issue_i.row == req_i.row) ? BankHit : BankMiss;
-    end else if (!lookup_open_i) begin
+    if (prea_new || !lookup_open_i) begin
       bank_new = BankClosed;
     end else if (open_new) begin
       bank_new = BankHit;
@@ -150,6 +141,31 @@ module vd_hcmd_req
       bank_new = BankMiss;
     end
   end
+
+  // ===========================================================================
+  // Scrub commands in the port's bank
+  // ===========================================================================
+  // A scrub PRE or ACT to the bank of the current or newly accepted request is
+  // applied one cycle late, to keep the arbiter's late decision and the row
+  // compare off the head. The head is then stale for one cycle, which is
+  // harmless because scrub commands come only while the rank is held.
+  rank_t target_rank;
+  bank_t target_bank;
+  row_t  target_row;
+  logic  pa_on_target;
+  logic late_pre_q, late_pre_d;
+  logic late_act_q, late_act_d;
+  logic late_hit_q, late_hit_d;
+
+  assign target_rank  = (state_q == StIdle) ? req_i.rank : req_q.rank;
+  assign target_bank  = (state_q == StIdle) ? {req_i.bg, req_i.ba} : {req_q.bg, req_q.ba};
+  assign target_row   = (state_q == StIdle) ? req_i.row : req_q.row;
+  assign pa_on_target = pa_issue_i.valid && !pa_pop && ((state_q != StIdle) || start_o) &&
+                        (pa_issue_i.rank == target_rank) &&
+                        ({pa_issue_i.bg, pa_issue_i.ba} == target_bank);
+  assign late_pre_d   = pa_on_target && (pa_issue_i.cmd == CmdPre);
+  assign late_act_d   = pa_on_target && (pa_issue_i.cmd == CmdAct);
+  assign late_hit_d   = (pa_issue_i.row == target_row);
 
   // ===========================================================================
   // Request state
@@ -168,15 +184,18 @@ module vd_hcmd_req
     data_first_d = 1'b0;
     elapsed_d    = (elapsed_q == CyclesMax) ? elapsed_q : elapsed_q + 16'd1;
 
-    // own PRE and ACT, and PREA of the rank
+    // scrub command of the previous cycle, own PRE and ACT, PREA of the rank
+    if (late_pre_q) begin
+      bank_d = BankClosed;
+    end
+    if (late_act_q) begin
+      bank_d = late_hit_q ? BankHit : BankMiss;
+    end
     if (pa_pop) begin
       bank_d = (head_q.cmd == CmdAct) ? BankHit : BankClosed;
     end
-    if (prea_held || foreign_pre) begin
+    if (prea_held) begin
       bank_d = BankClosed;
-    end
-    if (foreign_act) begin
-      bank_d = (pa_issue_i.row == req_q.row) ? BankHit : BankMiss;
     end
 
     unique case (state_q)
@@ -258,6 +277,9 @@ module vd_hcmd_req
       data_first_q <= 1'b0;
       cas_phase_q  <= '0;
       head_q       <= '0;
+      late_pre_q   <= 1'b0;
+      late_act_q   <= 1'b0;
+      late_hit_q   <= 1'b0;
     end else begin
       state_q      <= state_d;
       bank_q       <= bank_d;
@@ -270,6 +292,9 @@ module vd_hcmd_req
       data_first_q <= data_first_d;
       cas_phase_q  <= cas_issue_i.phase;
       head_q       <= head_d;
+      late_pre_q   <= late_pre_d;
+      late_act_q   <= late_act_d;
+      late_hit_q   <= late_hit_d;
     end
   end
 

@@ -101,6 +101,8 @@ module tb_hcmd;
   bit          [NumPorts-1:0] issued_prev;
   bit                         prea_prev        [NumRanks];
   bit                         bank_touched_prev[NumRanks]     [NumBanks];
+  bit                         scrub_prev       [NumRanks]     [NumBanks];
+  bit                         scrub_seen       [NumRanks]     [NumBanks];
 
   // coverage counters
   int unsigned                n_kind           [       4];
@@ -189,6 +191,8 @@ module tb_hcmd;
   // A stale candidate is dropped when it issued or its bank was precharged or
   // activated in the previous cycle, as the arbiter must do.
   function automatic bit candidate(input int p, output cand_t h);
+    // A head follows a scrub command in its bank one cycle late
+    if (head[p].valid && scrub_prev[head[p].rank][{head[p].bg, head[p].ba}]) return 1'b0;
     if (!stale_mode) begin
       h = head[p];
       return h.valid;
@@ -364,6 +368,8 @@ module tb_hcmd;
       for (int b = 0; b < NumBanks; b++) begin
         bank_touched_prev[r][b] = pa.valid && (pa.cmd == CmdAct || pa.cmd == CmdPre) &&
                                   pa.rank == rank_t'(r) && {pa.bg, pa.ba} == bank_t'(b);
+        scrub_seen[r][b]        = scrub_prev[r][b];
+        scrub_prev[r][b]        = bank_touched_prev[r][b] && pa.src == SrcScrub;
       end
     end
   end
@@ -391,7 +397,9 @@ module tb_hcmd;
           fail($sformatf("port %0d busy %b", p, busy[p]));
         end
         want = expected_head(p);
-        if (head[p].valid !== want.valid || (want.valid && head[p] !== want)) begin
+        if (st[p] != TbIdle && scrub_seen[cur[p].rank][{cur[p].bg, cur[p].ba}]) begin
+          // stale for one cycle after a scrub command in its bank
+        end else if (head[p].valid !== want.valid || (want.valid && head[p] !== want)) begin
           fail($sformatf("port %0d head %p, model %p", p, head[p], want));
         end
         if (start[p] !== (req_valid[p] && ready_exp[p])) begin
@@ -555,6 +563,8 @@ module tb_hcmd;
         bank_open[r][b]         = 1'b0;
         bank_row[r][b]          = '0;
         bank_touched_prev[r][b] = 1'b0;
+        scrub_prev[r][b]        = 1'b0;
+        scrub_seen[r][b]        = 1'b0;
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
