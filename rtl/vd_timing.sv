@@ -334,97 +334,121 @@ module vd_timing
     return (value > phase_num_t'(NumPhases)) ? value - phase_num_t'(NumPhases) : '0;
   endfunction
 
-  // Decisions of the previous cycle. The counters take them one cycle late
-  // and the values below apply them on the read side, so the arbiter's late
-  // decision only reaches these few registers.
+  // Decisions of the previous cycle, decoded to one-hot selects. The counters
+  // take them one cycle late and the values below apply them on the read
+  // side, so the arbiter's late decision only reaches these few registers,
+  // and the decode does not sit in front of the evaluation.
   typedef struct packed {
-    logic   valid;
-    cmd_e   cmd;
-    phase_t phase;
-    rank_t  rank;
-    bg_t    bg;
-    ba_t    ba;
-    src_e   src;
-    logic [PoolIdxWidth-1:0] id;
-  } decision_t;
+    logic [Ranks-1:0]         rd;       // read of rank r
+    logic [Ranks-1:0]         wr;       // write of rank r
+    logic [NumBanks-1:0]      bank;
+    logic [NumBankGroups-1:0] group;
+    logic [Requestors-1:0]    own;      // hard CAS of requestor p
+    logic                     write;
+    bg_t                      bg;
+    phase_t                   phase;
+  } cas_dec_t;
 
-  decision_t cas_dec_q, pa_dec_q;
+  typedef struct packed {
+    logic [Ranks-1:0]         act;
+    logic [Ranks-1:0]         close;    // PRE or PREA
+    logic [Ranks-1:0]         refresh;  // REF or SRE
+    logic [Ranks-1:0]         pdx;
+    logic [Ranks-1:0]         pde;
+    logic [Ranks-1:0]         sre;
+    logic [Ranks-1:0]         srx;
+    logic [Ranks-1:0]         mrs;
+    logic [Ranks-1:0]         zq;
+    logic [NumBanks-1:0]      bank;     // ACT bank, or every bank a PRE or PREA closes
+    logic [NumBankGroups-1:0] group;
+    logic [Requestors-1:0]    own_act;  // hard ACT of requestor p
+    bg_t                      bg;
+    phase_t                   phase;
+  } pa_dec_t;
+
+  cas_dec_t cas_dec_d, cas_dec_q;
+  pa_dec_t  pa_dec_d, pa_dec_q;
+
+  always_comb begin
+    cas_dec_d       = '0;
+    cas_dec_d.write = (cas_issue_i.cmd == CmdWr);
+    cas_dec_d.bg    = cas_issue_i.bg;
+    cas_dec_d.phase = cas_issue_i.phase;
+    for (int r = 0; r < Ranks; r++) begin
+      logic here;
+      here            = cas_issue_i.valid && (rank_idx_t'(cas_issue_i.rank) == rank_idx_t'(r));
+      cas_dec_d.rd[r] = here && (cas_issue_i.cmd == CmdRd);
+      cas_dec_d.wr[r] = here && (cas_issue_i.cmd == CmdWr);
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      cas_dec_d.bank[b] = ({cas_issue_i.bg, cas_issue_i.ba} == bank_t'(b));
+    end
+    for (int g = 0; g < NumBankGroups; g++) cas_dec_d.group[g] = (cas_issue_i.bg == bg_t'(g));
+    for (int p = 0; p < Requestors; p++) begin
+      cas_dec_d.own[p] = cas_issue_i.valid && (cas_issue_i.src == SrcHard) &&
+                         (req_idx_t'(cas_issue_i.id) == req_idx_t'(p));
+    end
+
+    pa_dec_d       = '0;
+    pa_dec_d.bg    = pa_issue_i.bg;
+    pa_dec_d.phase = pa_issue_i.phase;
+    for (int r = 0; r < Ranks; r++) begin
+      logic here;
+      here                = pa_issue_i.valid && (rank_idx_t'(pa_issue_i.rank) == rank_idx_t'(r));
+      pa_dec_d.act[r]     = here && (pa_issue_i.cmd == CmdAct);
+      pa_dec_d.close[r]   = here && (pa_issue_i.cmd inside {CmdPre, CmdPrea});
+      pa_dec_d.refresh[r] = here && (pa_issue_i.cmd inside {CmdRef, CmdSre});
+      pa_dec_d.pdx[r]     = here && (pa_issue_i.cmd == CmdPdx);
+      pa_dec_d.pde[r]     = here && (pa_issue_i.cmd == CmdPde);
+      pa_dec_d.sre[r]     = here && (pa_issue_i.cmd == CmdSre);
+      pa_dec_d.srx[r]     = here && (pa_issue_i.cmd == CmdSrx);
+      pa_dec_d.mrs[r]     = here && (pa_issue_i.cmd == CmdMrs);
+      pa_dec_d.zq[r]      = here && (pa_issue_i.cmd inside {CmdZqcs, CmdZqcl});
+    end
+    for (int b = 0; b < NumBanks; b++) begin
+      pa_dec_d.bank[b] = (pa_issue_i.cmd == CmdPrea) ||
+                         ({pa_issue_i.bg, pa_issue_i.ba} == bank_t'(b));
+    end
+    for (int g = 0; g < NumBankGroups; g++) pa_dec_d.group[g] = (pa_issue_i.bg == bg_t'(g));
+    for (int p = 0; p < Requestors; p++) begin
+      pa_dec_d.own_act[p] = pa_issue_i.valid && (pa_issue_i.cmd == CmdAct) &&
+                            (pa_issue_i.src == SrcHard) &&
+                            (req_idx_t'(pa_issue_i.id) == req_idx_t'(p));
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       cas_dec_q <= '0;
       pa_dec_q  <= '0;
     end else begin
-      cas_dec_q <= '{
-          valid: cas_issue_i.valid,
-          cmd: cas_issue_i.cmd,
-          phase: cas_issue_i.phase,
-          rank: cas_issue_i.rank,
-          bg: cas_issue_i.bg,
-          ba: cas_issue_i.ba,
-          src: cas_issue_i.src,
-          id: cas_issue_i.id
-      };
-      pa_dec_q <= '{
-          valid: pa_issue_i.valid,
-          cmd: pa_issue_i.cmd,
-          phase: pa_issue_i.phase,
-          rank: pa_issue_i.rank,
-          bg: pa_issue_i.bg,
-          ba: pa_issue_i.ba,
-          src: pa_issue_i.src,
-          id: pa_issue_i.id
-      };
+      cas_dec_q <= cas_dec_d;
+      pa_dec_q  <= pa_dec_d;
     end
   end
 
-  // Issue decode
-  logic cas_hit, cas_rd, cas_wr, cas_own;
-  logic pa_hit, pa_own, act, pre, prea;
-  rank_idx_t cas_rank, pa_rank;
-  req_idx_t cas_req, pa_req;
-  bank_t cas_bank, pa_bank;
   phase_t cas_phase, pa_phase;
 
-  assign cas_hit   = cas_dec_q.valid;
-  assign cas_rd    = cas_hit && (cas_dec_q.cmd == CmdRd);
-  assign cas_wr    = cas_hit && (cas_dec_q.cmd == CmdWr);
-  assign cas_rank  = rank_idx_t'(cas_dec_q.rank);
-  assign cas_bank  = {cas_dec_q.bg, cas_dec_q.ba};
-  assign cas_req   = req_idx_t'(cas_dec_q.id);
-  assign cas_own   = cas_hit && (cas_dec_q.src == SrcHard);
   assign cas_phase = cas_dec_q.phase;
-
-  assign pa_hit    = pa_dec_q.valid;
-  assign pa_rank   = rank_idx_t'(pa_dec_q.rank);
-  assign pa_bank   = {pa_dec_q.bg, pa_dec_q.ba};
-  assign pa_req    = req_idx_t'(pa_dec_q.id);
-  assign pa_own    = pa_hit && (pa_dec_q.src == SrcHard);
   assign pa_phase  = pa_dec_q.phase;
-  assign act       = pa_hit && (pa_dec_q.cmd == CmdAct);
-  assign pre       = pa_hit && (pa_dec_q.cmd == CmdPre);
-  assign prea      = pa_hit && (pa_dec_q.cmd == CmdPrea);
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      logic cas_here, pa_here;
       logic rd_here, wr_here, act_here, pre_any;
       open_now[r]  = open_q[r];
       power_now[r] = power_q[r];
-      cas_here = cas_hit && (cas_rank == rank_idx_t'(r));
-      pa_here  = pa_hit && (pa_rank == rank_idx_t'(r));
-      rd_here  = cas_here && cas_rd;
-      wr_here  = cas_here && cas_wr;
-      act_here = pa_here && act;
-      pre_any  = pa_here && (pre || prea);
+      rd_here      = cas_dec_q.rd[r];
+      wr_here      = cas_dec_q.wr[r];
+      act_here     = pa_dec_q.act[r];
+      pre_any      = pa_dec_q.close[r];
 
       // Banks
       for (int b = 0; b < NumBanks; b++) begin
         logic act_bank, pre_bank, rd_bank, wr_bank;
-        act_bank = act_here && (pa_bank == bank_t'(b));
-        pre_bank = pa_here && ((pre && (pa_bank == bank_t'(b))) || prea);
-        rd_bank  = rd_here && (cas_bank == bank_t'(b));
-        wr_bank  = wr_here && (cas_bank == bank_t'(b));
+        act_bank = act_here && pa_dec_q.bank[b];
+        pre_bank = pre_any && pa_dec_q.bank[b];
+        rd_bank  = rd_here && cas_dec_q.bank[b];
+        wr_bank  = wr_here && cas_dec_q.bank[b];
 
         rc_now[r][b]  = act_bank ? load(limit_q.rc, pa_phase) : count(rc_q[r][b]);
         rp_now[r][b]  = pre_bank ? load(limit_q.rp, pa_phase) : count(rp_q[r][b]);
@@ -437,9 +461,9 @@ module vd_timing
       // Bank groups
       for (int g = 0; g < NumBankGroups; g++) begin
         logic act_group, rd_group, wr_group;
-        act_group = act_here && (pa_dec_q.bg == bg_t'(g));
-        rd_group  = rd_here && (cas_dec_q.bg == bg_t'(g));
-        wr_group  = wr_here && (cas_dec_q.bg == bg_t'(g));
+        act_group = act_here && pa_dec_q.group[g];
+        rd_group  = rd_here && cas_dec_q.group[g];
+        wr_group  = wr_here && cas_dec_q.group[g];
 
         rrd_l_now[r][g]   = act_group ? load(limit_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
         rd_rd_l_now[r][g] = rd_group ? load(limit_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
@@ -468,73 +492,68 @@ module vd_timing
 
       // Precharge, refresh, power and mode registers
       rp_any_now[r] = pre_any ? load(limit_q.rp, pa_phase) : count(rp_any_q[r]);
-      rfc_now[r] = (pa_here && (pa_dec_q.cmd inside {CmdRef, CmdSre})) ? load_long(
+      rfc_now[r] = pa_dec_q.refresh[r] ? load_long(
           limit_q.rfc, pa_phase
       ) : count_long(
           rfc_q[r]
       );
-      xp_now[r] = (pa_here && (pa_dec_q.cmd == CmdPdx)) ? load(
+      xp_now[r] = pa_dec_q.pdx[r] ? load(
           limit_q.xp, pa_phase
       ) : count(
           xp_q[r]
       );
-      cke_hi_now[r] = (pa_here && (pa_dec_q.cmd == CmdPdx)) ? load(
+      cke_hi_now[r] = pa_dec_q.pdx[r] ? load(
           limit_q.cke, pa_phase
       ) : count(
           cke_hi_q[r]
       );
-      cke_lo_now[r] = (pa_here && (pa_dec_q.cmd == CmdPde)) ? load(
+      cke_lo_now[r] = pa_dec_q.pde[r] ? load(
           limit_q.cke, pa_phase
       ) : count(
           cke_lo_q[r]
       );
-      ckesr_now[r] = (pa_here && (pa_dec_q.cmd == CmdSre)) ? load(
+      ckesr_now[r] = pa_dec_q.sre[r] ? load(
           limit_q.ckesr, pa_phase
       ) : count(
           ckesr_q[r]
       );
-      xs_now[r] = (pa_here && (pa_dec_q.cmd == CmdSrx)) ? load_long(
+      xs_now[r] = pa_dec_q.srx[r] ? load_long(
           limit_q.xs, pa_phase
       ) : count_long(
           xs_q[r]
       );
-      xsdll_now[r] = (pa_here && (pa_dec_q.cmd == CmdSrx)) ? load_long(
+      xsdll_now[r] = pa_dec_q.srx[r] ? load_long(
           limit_q.xsdll, pa_phase
       ) : count_long(
           xsdll_q[r]
       );
-      mod_now[r] = (pa_here && (pa_dec_q.cmd == CmdMrs)) ? load(
+      mod_now[r] = pa_dec_q.mrs[r] ? load(
           limit_q.mod, pa_phase
       ) : count(
           mod_q[r]
       );
-      mrd_now[r] = (pa_here && (pa_dec_q.cmd == CmdMrs)) ? load(
+      mrd_now[r] = pa_dec_q.mrs[r] ? load(
           limit_q.mrd, pa_phase
       ) : count(
           mrd_q[r]
       );
-      zqcs_now[r] = (pa_here && (pa_dec_q.cmd inside {CmdZqcs, CmdZqcl})) ? load(
+      zqcs_now[r] = pa_dec_q.zq[r] ? load(
           limit_q.zqcs, pa_phase
       ) : count(
           zqcs_q[r]
       );
 
       // CKE state
-      if (pa_here) begin
-        unique case (pa_dec_q.cmd)
-          CmdPde:         power_now[r] = PowerDown;
-          CmdSre:         power_now[r] = PowerSelf;
-          CmdPdx, CmdSrx: power_now[r] = PowerUp;
-          default:        ;
-        endcase
-      end
+      if (pa_dec_q.pde[r]) power_now[r] = PowerDown;
+      if (pa_dec_q.sre[r]) power_now[r] = PowerSelf;
+      if (pa_dec_q.pdx[r] || pa_dec_q.srx[r]) power_now[r] = PowerUp;
     end
 
     // Requestors
     for (int p = 0; p < Requestors; p++) begin
       own_act_bg_now[p] = own_act_bg_q[p];
       own_cas_bg_now[p] = own_cas_bg_q[p];
-      if (pa_own && act && (pa_req == req_idx_t'(p))) begin
+      if (pa_dec_q.own_act[p]) begin
         own_rrd_s_now[p]  = load(limit_q.rrd_s, pa_phase);
         own_rrd_l_now[p]  = load(limit_q.rrd_l, pa_phase);
         own_act_bg_now[p] = pa_dec_q.bg;
@@ -542,10 +561,11 @@ module vd_timing
         own_rrd_s_now[p] = count(own_rrd_s_q[p]);
         own_rrd_l_now[p] = count(own_rrd_l_q[p]);
       end
-      if (cas_own && (cas_req == req_idx_t'(p))) begin
-        own_rd_same_now[p]  = load(cas_wr ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
-        own_rd_other_now[p] = load(cas_wr ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
-        own_wr_now[p]       = load(cas_wr ? limit_q.own_wr_wr : limit_q.own_rd_wr, cas_phase);
+      if (cas_dec_q.own[p]) begin
+        own_rd_same_now[p]  = load(cas_dec_q.write ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
+        own_rd_other_now[p] = load(cas_dec_q.write ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
+        own_wr_now[p]       = load(cas_dec_q.write ? limit_q.own_wr_wr : limit_q.own_rd_wr,
+                                   cas_phase);
         own_cas_bg_now[p]   = cas_dec_q.bg;
       end else begin
         own_rd_same_now[p]  = count(own_rd_same_q[p]);
