@@ -76,8 +76,6 @@ module vd_arb
   typedef struct packed {
     logic     valid;
     cmd_e     cmd;
-    phase_t   phase;
-    rank_t    rank;
     bg_t      bg;
     ba_t      ba;
     src_e     src;
@@ -85,7 +83,12 @@ module vd_arb
   } prev_t;
 
   issue_t cas_issue, pa_issue;
-  prev_t prev_cas_q, prev_pa_q;
+  effect_tab_t effect;
+  prev_t prev_cas_q;
+  // The command of the PRE/ACT copy is read only through prev_sel_q below
+  /* verilator lint_off UNUSEDSIGNAL */
+  prev_t prev_pa_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   cas_tag_t prev_tag_q;
   logic [Requestors-1:0] skip;
 
@@ -98,8 +101,6 @@ module vd_arb
       prev_cas_q <= '{
           valid: cas_issue.valid,
           cmd: cas_issue.cmd,
-          phase: cas_issue.phase,
-          rank: cas_issue.rank,
           bg: cas_issue.bg,
           ba: cas_issue.ba,
           src: cas_issue.src,
@@ -108,14 +109,59 @@ module vd_arb
       prev_pa_q <= '{
           valid: pa_issue.valid,
           cmd: pa_issue.cmd,
-          phase: pa_issue.phase,
-          rank: pa_issue.rank,
           bg: pa_issue.bg,
           ba: pa_issue.ba,
           src: pa_issue.src,
           id: req_idx_t'(pa_issue.id)
       };
       prev_tag_q <= cas_issue.tag;
+    end
+  end
+
+  // The previous decision is also kept decoded per rank, with its effect
+  // values already selected by its phase. These registers are loaded from the
+  // decision through a little logic, so synthesis cannot merge them with the
+  // plain copies downstream, and they keep the per-rank decode and the phase
+  // select off the start of the next decision.
+  typedef struct packed {
+    logic [Ranks-1:0]       cas_here;
+    logic [Ranks-1:0]       pa_here;
+    logic [Ranks-1:0]       act_here;
+    logic [Ranks-1:0]       rank_touch;  // maintenance command of the rank
+    logic [Ranks-1:0]       bank_touch;  // PRE or ACT of the rank
+    phase_num_t [1:0][1:0]  cas_cas;     // same bg, write
+    phase_num_t [1:0]       act_act;     // same bg
+    phase_num_t             cas_pre;
+  } prev_sel_t;
+
+  prev_sel_t prev_sel_d, prev_sel_q;
+
+  always_comb begin
+    prev_sel_d = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      logic cas_rank_hit, pa_rank_hit;
+      cas_rank_hit = cas_issue.valid && (rank_idx_t'(cas_issue.rank) == rank_idx_t'(r));
+      pa_rank_hit  = pa_issue.valid && (rank_idx_t'(pa_issue.rank) == rank_idx_t'(r));
+      prev_sel_d.cas_here[r]   = cas_rank_hit;
+      prev_sel_d.pa_here[r]    = pa_rank_hit;
+      prev_sel_d.act_here[r]   = pa_rank_hit && (pa_issue.cmd == CmdAct);
+      prev_sel_d.rank_touch[r] = pa_rank_hit && (pa_issue.src == SrcMaint);
+      prev_sel_d.bank_touch[r] = pa_rank_hit && is_pa(pa_issue.cmd);
+    end
+    for (int g = 0; g < 2; g++) begin
+      for (int w = 0; w < 2; w++) begin
+        prev_sel_d.cas_cas[g][w] = effect.cas_cas[g][cas_issue.cmd == CmdWr][w][cas_issue.phase];
+      end
+      prev_sel_d.act_act[g] = effect.act_act[g][pa_issue.phase];
+    end
+    prev_sel_d.cas_pre = effect.cas_pre[cas_issue.cmd == CmdWr][cas_issue.phase];
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_sel_q <= '0;
+    end else begin
+      prev_sel_q <= prev_sel_d;
     end
   end
 
@@ -137,7 +183,6 @@ module vd_arb
   eval_t       [     Ranks-1:0][1:0] soft_cas_eval;
   eval_t       [     Ranks-1:0][1:0] soft_pa_eval;
   eval_t       [     Ranks-1:0]      maint_eval;
-  effect_tab_t                       effect;
   phase_num_t  [           1:0][1:0] bus;
   logic        [           1:0]      follow_ok;
   rank_idx_t                         last_rank;
@@ -280,7 +325,6 @@ module vd_arb
   // stands in for a dropped first one. A soft CAS is known by its tag, which
   // names one line of one port.
   logic [Ranks-1:0] prev_cas_here, prev_pa_here, prev_act_here;
-  logic prev_cas_wr, prev_pa_maint, prev_pa_bank;
 
   logic [Ranks-1:0] cas_has, cas_iss, cas_follow, cas_alt, cas_next_wr, cas_next_live;
   phase_mask_t cas_mask     [Ranks];
@@ -290,16 +334,9 @@ module vd_arb
   phase_mask_t pa_mask     [Ranks];
   slot_t       pa_pick_slot[Ranks];
 
-  always_comb begin
-    prev_cas_wr   = (prev_cas_q.cmd == CmdWr);
-    prev_pa_maint = (prev_pa_q.src == SrcMaint);
-    prev_pa_bank  = is_pa(prev_pa_q.cmd);
-    for (int r = 0; r < Ranks; r++) begin
-      prev_cas_here[r] = prev_cas_q.valid && (rank_idx_t'(prev_cas_q.rank) == rank_idx_t'(r));
-      prev_pa_here[r]  = prev_pa_q.valid && (rank_idx_t'(prev_pa_q.rank) == rank_idx_t'(r));
-      prev_act_here[r] = prev_pa_here[r] && (prev_pa_q.cmd == CmdAct);
-    end
-  end
+  assign prev_cas_here = prev_sel_q.cas_here;
+  assign prev_pa_here  = prev_sel_q.pa_here;
+  assign prev_act_here = prev_sel_q.act_here;
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
@@ -321,13 +358,11 @@ module vd_arb
                   ((slot.src == SrcHard) ? (prev_cas_q.id == slot.id) :
                    (prev_cas_here[r] && (prev_cas_q.cmd == slot.cmd) &&
                     (prev_tag_q == soft_cas_q[r][k].tag)));
-        touched = prev_pa_here[r] && (prev_pa_maint || (prev_pa_bank &&
-                  (prev_pa_q.bg == slot.bg) && (prev_pa_q.ba == slot.ba)));
+        touched = prev_sel_q.rank_touch[r] || (prev_sel_q.bank_touch[r] &&
+                  (prev_pa_q.bg == slot.bg) && (prev_pa_q.ba == slot.ba));
         live[k] = slot.valid && !issued && !touched;
 
-        effect_phase = prev_cas_here[r] ?
-                       effect.cas_cas[prev_cas_q.bg == slot.bg][prev_cas_wr][wr][prev_cas_q.phase] :
-                       '0;
+        effect_phase = prev_cas_here[r] ? prev_sel_q.cas_cas[prev_cas_q.bg == slot.bg][wr] : '0;
         bus_phase = bus[last_rank!=rank_idx_t'(r)][wr];
         follow_phase = bus[1][wr];
 
@@ -357,13 +392,12 @@ module vd_arb
         bg = pa_slot_q[r][k].bg;
         ba = pa_slot_q[r][k].ba;
         act = (pa_slot_q[r][k].cmd == CmdAct);
-        touched = prev_pa_here[r] && (prev_pa_maint || (prev_pa_bank &&
-                  (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba)));
+        touched = prev_sel_q.rank_touch[r] || (prev_sel_q.bank_touch[r] &&
+                  (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba));
 
-        act_phase = (act && prev_act_here[r]) ?
-                    effect.act_act[prev_pa_q.bg == bg][prev_pa_q.phase] : '0;
+        act_phase = (act && prev_act_here[r]) ? prev_sel_q.act_act[prev_pa_q.bg == bg] : '0;
         pre_phase = (!act && prev_cas_here[r] && (prev_cas_q.bg == bg) && (prev_cas_q.ba == ba)) ?
-                    effect.cas_pre[prev_cas_wr][prev_cas_q.phase] : '0;
+                    prev_sel_q.cas_pre : '0;
 
         pa_legal[k] = (prev_act_here[r] ? pa_slot_q[r][k].eval.mask_act :
                                           pa_slot_q[r][k].eval.mask) &
