@@ -147,25 +147,24 @@ module vd_hcmd_req
   // ===========================================================================
   // A scrub PRE or ACT to the bank of the current or newly accepted request is
   // applied one cycle late, to keep the arbiter's late decision and the row
-  // compare off the head. The head is then stale for one cycle, which is
+  // compare off the head. The row is compared with the request's own in the
+  // next cycle. The head is then stale for one cycle, which is
   // harmless because scrub commands come only while the rank is held.
   rank_t target_rank;
   bank_t target_bank;
-  row_t  target_row;
   logic  pa_on_target;
   logic late_pre_q, late_pre_d;
   logic late_act_q, late_act_d;
-  logic late_hit_q, late_hit_d;
+  row_t late_row_q;
 
   assign target_rank  = (state_q == StIdle) ? req_i.rank : req_q.rank;
   assign target_bank  = (state_q == StIdle) ? {req_i.bg, req_i.ba} : {req_q.bg, req_q.ba};
-  assign target_row   = (state_q == StIdle) ? req_i.row : req_q.row;
   assign pa_on_target = pa_issue_i.valid && !pa_pop && ((state_q != StIdle) || start_o) &&
                         (pa_issue_i.rank == target_rank) &&
                         ({pa_issue_i.bg, pa_issue_i.ba} == target_bank);
   assign late_pre_d   = pa_on_target && (pa_issue_i.cmd == CmdPre);
   assign late_act_d   = pa_on_target && (pa_issue_i.cmd == CmdAct);
-  assign late_hit_d   = (pa_issue_i.row == target_row);
+
 
   // ===========================================================================
   // Request state
@@ -189,7 +188,7 @@ module vd_hcmd_req
       bank_d = BankClosed;
     end
     if (late_act_q) begin
-      bank_d = late_hit_q ? BankHit : BankMiss;
+      bank_d = (late_row_q == req_q.row) ? BankHit : BankMiss;
     end
     if (pa_pop) begin
       bank_d = (head_q.cmd == CmdAct) ? BankHit : BankClosed;
@@ -279,7 +278,7 @@ module vd_hcmd_req
       head_q       <= '0;
       late_pre_q   <= 1'b0;
       late_act_q   <= 1'b0;
-      late_hit_q   <= 1'b0;
+      late_row_q   <= '0;
     end else begin
       state_q      <= state_d;
       bank_q       <= bank_d;
@@ -294,7 +293,7 @@ module vd_hcmd_req
       head_q       <= head_d;
       late_pre_q   <= late_pre_d;
       late_act_q   <= late_act_d;
-      late_hit_q   <= late_hit_d;
+      late_row_q   <= pa_issue_i.row;
     end
   end
 
