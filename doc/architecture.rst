@@ -143,13 +143,18 @@ the arbitration and a select. The stages are:
 1. Every candidate source (each hard rank's level 3 CAS queue and PRE/ACT
    scan, and later each soft rank) registers its best two candidates one cycle
    ahead.
-2. For each registered candidate vd_timing precomputes its earliest legal
-   phase and data start under every possible previous decision (no command,
-   or the previous CAS or PRE/ACT on each phase), together with the limits it
-   would leave behind on each phase.
-3. In the decision cycle the registered previous decision selects the right
-   precomputed values, levels 2 and 1 choose the CAS and the PRE/ACT, and the
-   timing state update is a one-hot select of the precomputed limits.
+2. For each registered candidate vd_timing precomputes its legal phases and
+   data start under every possible previous decision (no command, or the
+   previous CAS or PRE/ACT on each phase), together with the limits it would
+   leave behind on each phase. The legal phases are the AND of one mask per
+   counter, each a compare with a constant, rather than a chain of maxima.
+3. In the decision cycle the registered previous decision, kept decoded per
+   rank with its effect values already selected by its phase, picks the right
+   precomputed values, and levels 2 and 1 choose the CAS and the PRE/ACT.
+   The decision is registered in vd_timing as one-hot selects, and the
+   counters take it one cycle later. Their values for the current cycle are
+   the counters with that registered decision applied, so the late decision
+   reaches only those few registers.
 4. A candidate that issued in the previous cycle, or whose bank was
    precharged or activated in the previous cycle, is dropped and the second
    candidate stands in, so a source can issue in consecutive cycles.
