@@ -316,20 +316,6 @@ module vd_timing
     return (value > long_t'(NumPhases)) ? value - long_t'(NumPhases) : '0;
   endfunction
 
-  // The four values of a reload come from registers ahead of the decision,
-  // which only picks one by its phase.
-  function automatic cnt_t load(input limit_t limit, input phase_t phase);
-    cnt_t by_phase[NumPhases];
-    for (int q = 0; q < NumPhases; q++) by_phase[q] = cnt_t'(from_next(limit, phase_t'(q)));
-    return by_phase[phase];
-  endfunction
-
-  function automatic long_t load_long(input limit_t limit, input phase_t phase);
-    long_t by_phase[NumPhases];
-    for (int q = 0; q < NumPhases; q++) by_phase[q] = long_t'(from_next(limit, phase_t'(q)));
-    return by_phase[phase];
-  endfunction
-
   function automatic phase_num_t bus_count(input phase_num_t value);
     return (value > phase_num_t'(NumPhases)) ? value - phase_num_t'(NumPhases) : '0;
   endfunction
@@ -346,7 +332,7 @@ module vd_timing
     logic [Requestors-1:0]    own;      // hard CAS of requestor p
     logic                     write;
     bg_t                      bg;
-    phase_t                   phase;
+    phase_mask_t              phase;    // one-hot
   } cas_dec_t;
 
   typedef struct packed {
@@ -363,7 +349,7 @@ module vd_timing
     logic [NumBankGroups-1:0] group;
     logic [Requestors-1:0]    own_act;  // hard ACT of requestor p
     bg_t                      bg;
-    phase_t                   phase;
+    phase_mask_t              phase;    // one-hot
   } pa_dec_t;
 
   cas_dec_t cas_dec_d, cas_dec_q;
@@ -373,7 +359,7 @@ module vd_timing
     cas_dec_d       = '0;
     cas_dec_d.write = (cas_issue_i.cmd == CmdWr);
     cas_dec_d.bg    = cas_issue_i.bg;
-    cas_dec_d.phase = cas_issue_i.phase;
+    cas_dec_d.phase = phase_mask_t'(1) << cas_issue_i.phase;
     for (int r = 0; r < Ranks; r++) begin
       logic here;
       here            = cas_issue_i.valid && (rank_idx_t'(cas_issue_i.rank) == rank_idx_t'(r));
@@ -391,7 +377,7 @@ module vd_timing
 
     pa_dec_d       = '0;
     pa_dec_d.bg    = pa_issue_i.bg;
-    pa_dec_d.phase = pa_issue_i.phase;
+    pa_dec_d.phase = phase_mask_t'(1) << pa_issue_i.phase;
     for (int r = 0; r < Ranks; r++) begin
       logic here;
       here                = pa_issue_i.valid && (rank_idx_t'(pa_issue_i.rank) == rank_idx_t'(r));
@@ -427,10 +413,99 @@ module vd_timing
     end
   end
 
-  phase_t cas_phase, pa_phase;
+  phase_mask_t cas_phase, pa_phase;
 
   assign cas_phase = cas_dec_q.phase;
   assign pa_phase  = pa_dec_q.phase;
+
+  // Reload values of every limit for each phase of the command, registered
+  // so that the phase only selects among them.
+  typedef cnt_t [NumPhases-1:0] cnt_tab_t;
+  typedef long_t [NumPhases-1:0] long_tab_t;
+
+  typedef struct packed {
+    cnt_tab_t  rc;
+    cnt_tab_t  rp;
+    cnt_tab_t  rtp;
+    cnt_tab_t  wr_pre;
+    cnt_tab_t  ras;
+    cnt_tab_t  rrd_s;
+    cnt_tab_t  rrd_l;
+    cnt_tab_t  faw;
+    cnt_tab_t  ccd_s;
+    cnt_tab_t  ccd_l;
+    cnt_tab_t  rtw_s;
+    cnt_tab_t  rtw_l;
+    cnt_tab_t  wtr_s;
+    cnt_tab_t  wtr_l;
+    cnt_tab_t  rdpden;
+    cnt_tab_t  wrpden;
+    cnt_tab_t  xp;
+    cnt_tab_t  cke;
+    cnt_tab_t  ckesr;
+    cnt_tab_t  mod;
+    cnt_tab_t  mrd;
+    cnt_tab_t  zqcs;
+    cnt_tab_t  own_rd_rd;
+    cnt_tab_t  own_rd_wr;
+    cnt_tab_t  own_wr_wr;
+    long_tab_t rfc;
+    long_tab_t xs;
+    long_tab_t xsdll;
+  } load_set_t;
+
+  load_set_t load_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_q <= '0;
+    end else begin
+      for (int q = 0; q < NumPhases; q++) begin
+        load_q.rc[q]        <= cnt_t'(from_next(limit_q.rc, phase_t'(q)));
+        load_q.rp[q]        <= cnt_t'(from_next(limit_q.rp, phase_t'(q)));
+        load_q.rtp[q]       <= cnt_t'(from_next(limit_q.rtp, phase_t'(q)));
+        load_q.wr_pre[q]    <= cnt_t'(from_next(limit_q.wr_pre, phase_t'(q)));
+        load_q.ras[q]       <= cnt_t'(from_next(limit_q.ras, phase_t'(q)));
+        load_q.rrd_s[q]     <= cnt_t'(from_next(limit_q.rrd_s, phase_t'(q)));
+        load_q.rrd_l[q]     <= cnt_t'(from_next(limit_q.rrd_l, phase_t'(q)));
+        load_q.faw[q]       <= cnt_t'(from_next(limit_q.faw, phase_t'(q)));
+        load_q.ccd_s[q]     <= cnt_t'(from_next(limit_q.ccd_s, phase_t'(q)));
+        load_q.ccd_l[q]     <= cnt_t'(from_next(limit_q.ccd_l, phase_t'(q)));
+        load_q.rtw_s[q]     <= cnt_t'(from_next(limit_q.rtw_s, phase_t'(q)));
+        load_q.rtw_l[q]     <= cnt_t'(from_next(limit_q.rtw_l, phase_t'(q)));
+        load_q.wtr_s[q]     <= cnt_t'(from_next(limit_q.wtr_s, phase_t'(q)));
+        load_q.wtr_l[q]     <= cnt_t'(from_next(limit_q.wtr_l, phase_t'(q)));
+        load_q.rdpden[q]    <= cnt_t'(from_next(limit_q.rdpden, phase_t'(q)));
+        load_q.wrpden[q]    <= cnt_t'(from_next(limit_q.wrpden, phase_t'(q)));
+        load_q.xp[q]        <= cnt_t'(from_next(limit_q.xp, phase_t'(q)));
+        load_q.cke[q]       <= cnt_t'(from_next(limit_q.cke, phase_t'(q)));
+        load_q.ckesr[q]     <= cnt_t'(from_next(limit_q.ckesr, phase_t'(q)));
+        load_q.mod[q]       <= cnt_t'(from_next(limit_q.mod, phase_t'(q)));
+        load_q.mrd[q]       <= cnt_t'(from_next(limit_q.mrd, phase_t'(q)));
+        load_q.zqcs[q]      <= cnt_t'(from_next(limit_q.zqcs, phase_t'(q)));
+        load_q.own_rd_rd[q] <= cnt_t'(from_next(limit_q.own_rd_rd, phase_t'(q)));
+        load_q.own_rd_wr[q] <= cnt_t'(from_next(limit_q.own_rd_wr, phase_t'(q)));
+        load_q.own_wr_wr[q] <= cnt_t'(from_next(limit_q.own_wr_wr, phase_t'(q)));
+        load_q.rfc[q]       <= long_t'(from_next(limit_q.rfc, phase_t'(q)));
+        load_q.xs[q]        <= long_t'(from_next(limit_q.xs, phase_t'(q)));
+        load_q.xsdll[q]     <= long_t'(from_next(limit_q.xsdll, phase_t'(q)));
+      end
+    end
+  end
+
+  function automatic cnt_t pick(input cnt_tab_t values, input phase_mask_t phase);
+    cnt_t value;
+    value = '0;
+    for (int q = 0; q < NumPhases; q++) value = value | (values[q] & {CntWidth{phase[q]}});
+    return value;
+  endfunction
+
+  function automatic long_t pick_long(input long_tab_t values, input phase_mask_t phase);
+    long_t value;
+    value = '0;
+    for (int q = 0; q < NumPhases; q++) value = value | (values[q] & {LongCntWidth{phase[q]}});
+    return value;
+  endfunction
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
@@ -450,10 +525,10 @@ module vd_timing
         rd_bank  = rd_here && cas_dec_q.bank[b];
         wr_bank  = wr_here && cas_dec_q.bank[b];
 
-        rc_now[r][b]  = act_bank ? load(limit_q.rc, pa_phase) : count(rc_q[r][b]);
-        rp_now[r][b]  = pre_bank ? load(limit_q.rp, pa_phase) : count(rp_q[r][b]);
-        rtp_now[r][b] = rd_bank ? load(limit_q.rtp, cas_phase) : count(rtp_q[r][b]);
-        wr_now[r][b]  = wr_bank ? load(limit_q.wr_pre, cas_phase) : count(wr_q[r][b]);
+        rc_now[r][b]  = act_bank ? pick(load_q.rc, pa_phase) : count(rc_q[r][b]);
+        rp_now[r][b]  = pre_bank ? pick(load_q.rp, pa_phase) : count(rp_q[r][b]);
+        rtp_now[r][b] = rd_bank ? pick(load_q.rtp, cas_phase) : count(rtp_q[r][b]);
+        wr_now[r][b]  = wr_bank ? pick(load_q.wr_pre, cas_phase) : count(wr_q[r][b]);
         if (act_bank) open_now[r][b] = 1'b1;
         else if (pre_bank) open_now[r][b] = 1'b0;
       end
@@ -465,83 +540,44 @@ module vd_timing
         rd_group  = rd_here && cas_dec_q.group[g];
         wr_group  = wr_here && cas_dec_q.group[g];
 
-        rrd_l_now[r][g]   = act_group ? load(limit_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
-        rd_rd_l_now[r][g] = rd_group ? load(limit_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
-        rd_wr_l_now[r][g] = rd_group ? load(limit_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
-        wr_rd_l_now[r][g] = wr_group ? load(limit_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
-        wr_wr_l_now[r][g] = wr_group ? load(limit_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
+        rrd_l_now[r][g]   = act_group ? pick(load_q.rrd_l, pa_phase) : count(rrd_l_q[r][g]);
+        rd_rd_l_now[r][g] = rd_group ? pick(load_q.ccd_l, cas_phase) : count(rd_rd_l_q[r][g]);
+        rd_wr_l_now[r][g] = rd_group ? pick(load_q.rtw_l, cas_phase) : count(rd_wr_l_q[r][g]);
+        wr_rd_l_now[r][g] = wr_group ? pick(load_q.wtr_l, cas_phase) : count(wr_rd_l_q[r][g]);
+        wr_wr_l_now[r][g] = wr_group ? pick(load_q.ccd_l, cas_phase) : count(wr_wr_l_q[r][g]);
       end
 
       // Activates
-      rrd_s_now[r]  = act_here ? load(limit_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
-      faw_now[r][0] = act_here ? load(limit_q.faw, pa_phase) : count(faw_q[r][0]);
+      rrd_s_now[r]  = act_here ? pick(load_q.rrd_s, pa_phase) : count(rrd_s_q[r]);
+      faw_now[r][0] = act_here ? pick(load_q.faw, pa_phase) : count(faw_q[r][0]);
       for (int k = 1; k < 4; k++) begin
         faw_now[r][k] = act_here ? count(faw_q[r][k-1]) : count(faw_q[r][k]);
       end
-      ras_any_now[r] = act_here ? load(limit_q.ras, pa_phase) : count(ras_any_q[r]);
+      ras_any_now[r] = act_here ? pick(load_q.ras, pa_phase) : count(ras_any_q[r]);
 
       // Column commands
-      rd_rd_s_now[r] = rd_here ? load(limit_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
-      rd_wr_s_now[r] = rd_here ? load(limit_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
-      wr_rd_s_now[r] = wr_here ? load(limit_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
-      wr_wr_s_now[r] = wr_here ? load(limit_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
-      rtp_any_now[r] = rd_here ? load(limit_q.rtp, cas_phase) : count(rtp_any_q[r]);
-      wr_any_now[r] = wr_here ? load(limit_q.wr_pre, cas_phase) : count(wr_any_q[r]);
-      rdpden_now[r] = rd_here ? load(limit_q.rdpden, cas_phase) : count(rdpden_q[r]);
-      wrpden_now[r] = wr_here ? load(limit_q.wrpden, cas_phase) : count(wrpden_q[r]);
+      rd_rd_s_now[r] = rd_here ? pick(load_q.ccd_s, cas_phase) : count(rd_rd_s_q[r]);
+      rd_wr_s_now[r] = rd_here ? pick(load_q.rtw_s, cas_phase) : count(rd_wr_s_q[r]);
+      wr_rd_s_now[r] = wr_here ? pick(load_q.wtr_s, cas_phase) : count(wr_rd_s_q[r]);
+      wr_wr_s_now[r] = wr_here ? pick(load_q.ccd_s, cas_phase) : count(wr_wr_s_q[r]);
+      rtp_any_now[r] = rd_here ? pick(load_q.rtp, cas_phase) : count(rtp_any_q[r]);
+      wr_any_now[r] = wr_here ? pick(load_q.wr_pre, cas_phase) : count(wr_any_q[r]);
+      rdpden_now[r] = rd_here ? pick(load_q.rdpden, cas_phase) : count(rdpden_q[r]);
+      wrpden_now[r] = wr_here ? pick(load_q.wrpden, cas_phase) : count(wrpden_q[r]);
 
       // Precharge, refresh, power and mode registers
-      rp_any_now[r] = pre_any ? load(limit_q.rp, pa_phase) : count(rp_any_q[r]);
-      rfc_now[r] = pa_dec_q.refresh[r] ? load_long(
-          limit_q.rfc, pa_phase
-      ) : count_long(
-          rfc_q[r]
-      );
-      xp_now[r] = pa_dec_q.pdx[r] ? load(
-          limit_q.xp, pa_phase
-      ) : count(
-          xp_q[r]
-      );
-      cke_hi_now[r] = pa_dec_q.pdx[r] ? load(
-          limit_q.cke, pa_phase
-      ) : count(
-          cke_hi_q[r]
-      );
-      cke_lo_now[r] = pa_dec_q.pde[r] ? load(
-          limit_q.cke, pa_phase
-      ) : count(
-          cke_lo_q[r]
-      );
-      ckesr_now[r] = pa_dec_q.sre[r] ? load(
-          limit_q.ckesr, pa_phase
-      ) : count(
-          ckesr_q[r]
-      );
-      xs_now[r] = pa_dec_q.srx[r] ? load_long(
-          limit_q.xs, pa_phase
-      ) : count_long(
-          xs_q[r]
-      );
-      xsdll_now[r] = pa_dec_q.srx[r] ? load_long(
-          limit_q.xsdll, pa_phase
-      ) : count_long(
-          xsdll_q[r]
-      );
-      mod_now[r] = pa_dec_q.mrs[r] ? load(
-          limit_q.mod, pa_phase
-      ) : count(
-          mod_q[r]
-      );
-      mrd_now[r] = pa_dec_q.mrs[r] ? load(
-          limit_q.mrd, pa_phase
-      ) : count(
-          mrd_q[r]
-      );
-      zqcs_now[r] = pa_dec_q.zq[r] ? load(
-          limit_q.zqcs, pa_phase
-      ) : count(
-          zqcs_q[r]
-      );
+      rp_any_now[r] = pre_any ? pick(load_q.rp, pa_phase) : count(rp_any_q[r]);
+      rfc_now[r] = pa_dec_q.refresh[r] ? pick_long(load_q.rfc, pa_phase) : count_long(rfc_q[r]);
+      xp_now[r] = pa_dec_q.pdx[r] ? pick(load_q.xp, pa_phase) : count(xp_q[r]);
+      cke_hi_now[r] = pa_dec_q.pdx[r] ? pick(load_q.cke, pa_phase) : count(cke_hi_q[r]);
+      cke_lo_now[r] = pa_dec_q.pde[r] ? pick(load_q.cke, pa_phase) : count(cke_lo_q[r]);
+      ckesr_now[r] = pa_dec_q.sre[r] ? pick(load_q.ckesr, pa_phase) : count(ckesr_q[r]);
+      xs_now[r] = pa_dec_q.srx[r] ? pick_long(load_q.xs, pa_phase) : count_long(xs_q[r]);
+      xsdll_now[r] = pa_dec_q.srx[r] ? pick_long(load_q.xsdll, pa_phase) :
+                                       count_long(xsdll_q[r]);
+      mod_now[r] = pa_dec_q.mrs[r] ? pick(load_q.mod, pa_phase) : count(mod_q[r]);
+      mrd_now[r] = pa_dec_q.mrs[r] ? pick(load_q.mrd, pa_phase) : count(mrd_q[r]);
+      zqcs_now[r] = pa_dec_q.zq[r] ? pick(load_q.zqcs, pa_phase) : count(zqcs_q[r]);
 
       // CKE state
       if (pa_dec_q.pde[r]) power_now[r] = PowerDown;
@@ -554,18 +590,20 @@ module vd_timing
       own_act_bg_now[p] = own_act_bg_q[p];
       own_cas_bg_now[p] = own_cas_bg_q[p];
       if (pa_dec_q.own_act[p]) begin
-        own_rrd_s_now[p]  = load(limit_q.rrd_s, pa_phase);
-        own_rrd_l_now[p]  = load(limit_q.rrd_l, pa_phase);
+        own_rrd_s_now[p]  = pick(load_q.rrd_s, pa_phase);
+        own_rrd_l_now[p]  = pick(load_q.rrd_l, pa_phase);
         own_act_bg_now[p] = pa_dec_q.bg;
       end else begin
         own_rrd_s_now[p] = count(own_rrd_s_q[p]);
         own_rrd_l_now[p] = count(own_rrd_l_q[p]);
       end
       if (cas_dec_q.own[p]) begin
-        own_rd_same_now[p]  = load(cas_dec_q.write ? limit_q.wtr_l : limit_q.own_rd_rd, cas_phase);
-        own_rd_other_now[p] = load(cas_dec_q.write ? limit_q.wtr_s : limit_q.own_rd_rd, cas_phase);
-        own_wr_now[p]       = load(cas_dec_q.write ? limit_q.own_wr_wr : limit_q.own_rd_wr,
-                                   cas_phase);
+        own_rd_same_now[p]  = cas_dec_q.write ? pick(load_q.wtr_l, cas_phase) :
+                                                pick(load_q.own_rd_rd, cas_phase);
+        own_rd_other_now[p] = cas_dec_q.write ? pick(load_q.wtr_s, cas_phase) :
+                                                pick(load_q.own_rd_rd, cas_phase);
+        own_wr_now[p]       = cas_dec_q.write ? pick(load_q.own_wr_wr, cas_phase) :
+                                                pick(load_q.own_rd_wr, cas_phase);
         own_cas_bg_now[p]   = cas_dec_q.bg;
       end else begin
         own_rd_same_now[p]  = count(own_rd_same_q[p]);
