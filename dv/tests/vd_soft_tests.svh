@@ -10,6 +10,7 @@ task automatic soft_tests(input string name, output bit found);
   case (name)
     "soft_random":         test_soft_random("h3s1");
     "soft_random_s2":      test_soft_random("s2");
+    "soft_random_h2s2":    test_soft_random("h2s2");
     "soft_same_line":      test_soft_same_line();
     "soft_partial_hold":   test_soft_partial_hold();
     "soft_id_order":       test_soft_id_order();
@@ -34,11 +35,12 @@ localparam int unsigned SoftWrHigh = 16;
 localparam int unsigned SoftWrLow = 8;
 localparam int unsigned SoftQosAge = 64;
 
-// h3s1, or s2: h3s1 with rank 2 soft as well, ports 4 and 5 disabled and a
-// rank select bit above the row of the soft ports' 32 GiB window
+// A map by name, or s2: h3s1 with rank 2 soft as well, ports 4 and 5
+// disabled and a rank select bit above the row of the soft ports' 32 GiB
+// window
 function automatic cfg_t soft_cfg(string map);
   cfg_t cfg;
-  cfg = make_cfg("h3s1");
+  cfg = make_cfg((map == "s2") ? "h3s1" : map);
   if (map == "s2") begin
     cfg.rank_hard                = 4'b0011;
     cfg.port[4].enable           = 1'b0;
@@ -212,13 +214,20 @@ int unsigned soft_busy;
 bit          soft_stop;
 
 // Bursts posted to a port's model and not yet answered
+`define VD_PORT_PENDING(p) \
+  (g_port[p].u_axi.writes_posted + g_port[p].u_axi.reads_posted \
+   - g_port[p].u_axi.writes_done - g_port[p].u_axi.reads_done)
+
 function automatic int unsigned port_pending(int unsigned port);
   case (port)
-    6: return g_port[6].u_axi.writes_posted + g_port[6].u_axi.reads_posted
-        - g_port[6].u_axi.writes_done - g_port[6].u_axi.reads_done;
-    7: return g_port[7].u_axi.writes_posted + g_port[7].u_axi.reads_posted
-        - g_port[7].u_axi.writes_done - g_port[7].u_axi.reads_done;
-    default: return 0;
+    0: return `VD_PORT_PENDING(0);
+    1: return `VD_PORT_PENDING(1);
+    2: return `VD_PORT_PENDING(2);
+    3: return `VD_PORT_PENDING(3);
+    4: return `VD_PORT_PENDING(4);
+    5: return `VD_PORT_PENDING(5);
+    6: return `VD_PORT_PENDING(6);
+    default: return `VD_PORT_PENDING(7);
   endcase
 endfunction
 
@@ -348,21 +357,28 @@ task automatic test_soft_random(string map);
   test_check(expected_commit(cfg) == CommitOk, "the model refuses the configuration");
   bring_up(cfg);
   reg_write(RegIrqEnable, 32'h3F);
-  region = '{selects: (map == "s2") ? 2 : 1, banks: 4, rows: 3, cols: 16};
+  region = '{selects: 1 << cfg.soft_map.rank_bits, banks: 4, rows: 3, cols: 16};
   soft_preload(6, region);
 
-  // Both soft ports on one small region, so lines meet across the ports
+  // Every soft port on one small region, so lines meet across the ports
   random_knobs(20);
-  fork
-    for (int unsigned i = 0; i < 200; i++) begin
-      soft_random_burst(6, $urandom_range(1), region);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
+  for (int p = 0; p < NumPorts; p++) begin
+    if (soft_port(p)) begin
+      fork
+        automatic int unsigned port = p;
+        begin
+          soft_busy++;
+          for (int unsigned i = 0; i < 200; i++) begin
+            soft_random_burst(port, $urandom_range(1), region);
+            if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
+          end
+          soft_busy--;
+        end
+      join_none
     end
-    for (int unsigned i = 0; i < 200; i++) begin
-      soft_random_burst(7, $urandom_range(1), region);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
-    end
-  join
+  end
+  #0;
+  wait (soft_busy == 0);
   axi_wait_all(200000);
   random_knobs(0);
   $display("soft_random: %0d soft line accesses, %0d bytes checked against a racing write",

@@ -53,6 +53,13 @@ package vd_test_cfg_pkg;
     cfg.soft_map  = MapSoft;
   endfunction
 
+  function automatic void map_h2s2(ref cfg_t cfg);
+    `include "h2s2.svh"
+    cfg.rank_hard = MapRankHard;
+    cfg.port      = MapPorts;
+    cfg.soft_map  = MapSoft;
+  endfunction
+
   // Configuration by map name on the DDR4-3200 set, ECC on, no maintenance
   function automatic cfg_t make_cfg(string map);
     cfg_t cfg;
@@ -60,6 +67,7 @@ package vd_test_cfg_pkg;
     timing_ddr4_3200(cfg);
     case (map)
       "h3s1":  map_h3s1(cfg);
+      "h2s2":  map_h2s2(cfg);
       "wrwr1": map_wrwr1(cfg);
       "wrwr2": map_wrwr2(cfg);
       "wrwr4": map_wrwr4(cfg);
