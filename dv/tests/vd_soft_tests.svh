@@ -210,8 +210,8 @@ task automatic soft_random_burst(int unsigned port, bit write, soft_region_t reg
   else soft_read(port, id, addr, len, size, burst, qos);
 endtask
 
-int unsigned soft_busy;
-bit          soft_stop;
+int unsigned soft_threads;
+bit          soft_quit;
 
 // Bursts posted to a port's model and not yet answered
 `define VD_PORT_PENDING(p) \
@@ -231,12 +231,12 @@ function automatic int unsigned port_pending(int unsigned port);
   endcase
 endfunction
 
-// Random bursts until soft_stop is set, with more bursts waiting than the
+// Random bursts until soft_quit is set, with more bursts waiting than the
 // port accepts, so it never runs dry
 task automatic soft_saturate(int unsigned port, soft_region_t region, int unsigned write_pct,
                              bit narrow_only = 1'b0);
-  soft_busy++;
-  while (!soft_stop) begin
+  soft_threads++;
+  while (!soft_quit) begin
     if (port_pending(port) < 2 * PortOutstanding) begin
       soft_random_burst(port, $urandom_range(99) < write_pct, region, narrow_only);
     end else begin
@@ -244,11 +244,11 @@ task automatic soft_saturate(int unsigned port, soft_region_t region, int unsign
     end
   end
   axi_wait(port, 100000);
-  soft_busy--;
+  soft_threads--;
 endtask
 
 task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0);
-  soft_stop = 1'b0;
+  soft_quit = 1'b0;
   for (int p = 0; p < NumPorts; p++) begin
     if (soft_port(p)) begin
       fork
@@ -261,8 +261,8 @@ task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narr
 endtask
 
 task automatic stop_soft();
-  soft_stop = 1'b1;
-  wait (soft_busy == 0);
+  soft_quit = 1'b1;
+  wait (soft_threads == 0);
 endtask
 
 // Lines the soft ports completed so far, from the scoreboard's counts
@@ -367,18 +367,18 @@ task automatic test_soft_random(string map);
       fork
         automatic int unsigned port = p;
         begin
-          soft_busy++;
+          soft_threads++;
           for (int unsigned i = 0; i < 200; i++) begin
             soft_random_burst(port, $urandom_range(1), region);
             if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
           end
-          soft_busy--;
+          soft_threads--;
         end
       join_none
     end
   end
   #0;
-  wait (soft_busy == 0);
+  wait (soft_threads == 0);
   axi_wait_all(200000);
   random_knobs(0);
   $display("soft_random: %0d soft line accesses, %0d bytes checked against a racing write",
@@ -1098,7 +1098,7 @@ endtask
 // three bursts in ten are writes. Refresh runs and the hard ports are idle.
 // Utilization is soft data bursts per cycle, and the peak is one per cycle.
 task automatic soft_stream(int unsigned port, longint unsigned first_line, int unsigned bursts);
-  soft_busy++;
+  soft_threads++;
   for (int unsigned i = 0; i < bursts; i++) begin
     addr_t addr;
     addr = port_line(port, first_line + 8 * i);
@@ -1106,7 +1106,7 @@ task automatic soft_stream(int unsigned port, longint unsigned first_line, int u
     else soft_read(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 4'd0);
   end
   axi_wait(port, 400000);
-  soft_busy--;
+  soft_threads--;
 endtask
 
 // The second stream starts two bank groups away from the first
@@ -1139,10 +1139,10 @@ task automatic test_target4_stream();
     soft_stream(7, StreamSecond, StreamBursts);
   join_none
   #0;
-  running = soft_busy;
-  wait (soft_busy < running);
+  running = soft_threads;
+  wait (soft_threads < running);
   upto = u_bound.cycle - CmdDelay - 40;
-  wait (soft_busy == 0);
+  wait (soft_threads == 0);
   u_bound.log_cas = 1'b0;
 
   from   = (u_bound.cas_log.size() > 0) ? u_bound.cas_log[0].cycle + 200 : 0;
