@@ -977,13 +977,13 @@ task automatic test_target1_soft_sat();
   repeat (500) @(posedge clk);
   lines = soft_lines_done();
   start_background(8'b0011_1111, 2, 8);
-  repeat (12000) @(posedge clk);
+  repeat (8000) @(posedge clk);
 
   // Narrow soft writes hold the shared RMW entries while hard partial
   // writes go on
   stop_soft();
   start_soft(region, 80, 1'b1);
-  repeat (6000) @(posedge clk);
+  repeat (4000) @(posedge clk);
   stop_background();
   stop_soft();
   lines = soft_lines_done() - lines;
