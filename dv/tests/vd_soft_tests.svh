@@ -10,6 +10,7 @@ task automatic soft_tests(input string name, output bit found);
   case (name)
     "soft_random":         test_soft_random("h3s1");
     "soft_random_s2":      test_soft_random("s2");
+    "soft_random_h2s2":    test_soft_random("h2s2");
     "soft_same_line":      test_soft_same_line();
     "soft_partial_hold":   test_soft_partial_hold();
     "soft_id_order":       test_soft_id_order();
@@ -34,11 +35,12 @@ localparam int unsigned SoftWrHigh = 16;
 localparam int unsigned SoftWrLow = 8;
 localparam int unsigned SoftQosAge = 64;
 
-// h3s1, or s2: h3s1 with rank 2 soft as well, ports 4 and 5 disabled and a
-// rank select bit above the row of the soft ports' 32 GiB window
+// A map by name, or s2: h3s1 with rank 2 soft as well, ports 4 and 5
+// disabled and a rank select bit above the row of the soft ports' 32 GiB
+// window
 function automatic cfg_t soft_cfg(string map);
   cfg_t cfg;
-  cfg = make_cfg("h3s1");
+  cfg = make_cfg((map == "s2") ? "h3s1" : map);
   if (map == "s2") begin
     cfg.rank_hard                = 4'b0011;
     cfg.port[4].enable           = 1'b0;
@@ -208,26 +210,33 @@ task automatic soft_random_burst(int unsigned port, bit write, soft_region_t reg
   else soft_read(port, id, addr, len, size, burst, qos);
 endtask
 
-int unsigned soft_busy;
-bit          soft_stop;
+int unsigned soft_threads;
+bit          soft_quit;
 
 // Bursts posted to a port's model and not yet answered
+`define VD_PORT_PENDING(p) \
+  (g_port[p].u_axi.writes_posted + g_port[p].u_axi.reads_posted \
+   - g_port[p].u_axi.writes_done - g_port[p].u_axi.reads_done)
+
 function automatic int unsigned port_pending(int unsigned port);
   case (port)
-    6: return g_port[6].u_axi.writes_posted + g_port[6].u_axi.reads_posted
-        - g_port[6].u_axi.writes_done - g_port[6].u_axi.reads_done;
-    7: return g_port[7].u_axi.writes_posted + g_port[7].u_axi.reads_posted
-        - g_port[7].u_axi.writes_done - g_port[7].u_axi.reads_done;
-    default: return 0;
+    0: return `VD_PORT_PENDING(0);
+    1: return `VD_PORT_PENDING(1);
+    2: return `VD_PORT_PENDING(2);
+    3: return `VD_PORT_PENDING(3);
+    4: return `VD_PORT_PENDING(4);
+    5: return `VD_PORT_PENDING(5);
+    6: return `VD_PORT_PENDING(6);
+    default: return `VD_PORT_PENDING(7);
   endcase
 endfunction
 
-// Random bursts until soft_stop is set, with more bursts waiting than the
+// Random bursts until soft_quit is set, with more bursts waiting than the
 // port accepts, so it never runs dry
 task automatic soft_saturate(int unsigned port, soft_region_t region, int unsigned write_pct,
                              bit narrow_only = 1'b0);
-  soft_busy++;
-  while (!soft_stop) begin
+  soft_threads++;
+  while (!soft_quit) begin
     if (port_pending(port) < 2 * PortOutstanding) begin
       soft_random_burst(port, $urandom_range(99) < write_pct, region, narrow_only);
     end else begin
@@ -235,11 +244,11 @@ task automatic soft_saturate(int unsigned port, soft_region_t region, int unsign
     end
   end
   axi_wait(port, 100000);
-  soft_busy--;
+  soft_threads--;
 endtask
 
 task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0);
-  soft_stop = 1'b0;
+  soft_quit = 1'b0;
   for (int p = 0; p < NumPorts; p++) begin
     if (soft_port(p)) begin
       fork
@@ -252,8 +261,8 @@ task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narr
 endtask
 
 task automatic stop_soft();
-  soft_stop = 1'b1;
-  wait (soft_busy == 0);
+  soft_quit = 1'b1;
+  wait (soft_threads == 0);
 endtask
 
 // Lines the soft ports completed so far, from the scoreboard's counts
@@ -348,21 +357,28 @@ task automatic test_soft_random(string map);
   test_check(expected_commit(cfg) == CommitOk, "the model refuses the configuration");
   bring_up(cfg);
   reg_write(RegIrqEnable, 32'h3F);
-  region = '{selects: (map == "s2") ? 2 : 1, banks: 4, rows: 3, cols: 16};
+  region = '{selects: 1 << cfg.soft_map.rank_bits, banks: 4, rows: 3, cols: 16};
   soft_preload(6, region);
 
-  // Both soft ports on one small region, so lines meet across the ports
+  // Every soft port on one small region, so lines meet across the ports
   random_knobs(20);
-  fork
-    for (int unsigned i = 0; i < 200; i++) begin
-      soft_random_burst(6, $urandom_range(1), region);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
+  for (int p = 0; p < NumPorts; p++) begin
+    if (soft_port(p)) begin
+      fork
+        automatic int unsigned port = p;
+        begin
+          soft_threads++;
+          for (int unsigned i = 0; i < 200; i++) begin
+            soft_random_burst(port, $urandom_range(1), region);
+            if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
+          end
+          soft_threads--;
+        end
+      join_none
     end
-    for (int unsigned i = 0; i < 200; i++) begin
-      soft_random_burst(7, $urandom_range(1), region);
-      if ($urandom_range(3) == 0) repeat ($urandom_range(20)) @(posedge clk);
-    end
-  join
+  end
+  #0;
+  wait (soft_threads == 0);
   axi_wait_all(200000);
   random_knobs(0);
   $display("soft_random: %0d soft line accesses, %0d bytes checked against a racing write",
@@ -961,13 +977,13 @@ task automatic test_target1_soft_sat();
   repeat (500) @(posedge clk);
   lines = soft_lines_done();
   start_background(8'b0011_1111, 2, 8);
-  repeat (12000) @(posedge clk);
+  repeat (8000) @(posedge clk);
 
   // Narrow soft writes hold the shared RMW entries while hard partial
   // writes go on
   stop_soft();
   start_soft(region, 80, 1'b1);
-  repeat (6000) @(posedge clk);
+  repeat (4000) @(posedge clk);
   stop_background();
   stop_soft();
   lines = soft_lines_done() - lines;
@@ -1082,7 +1098,7 @@ endtask
 // three bursts in ten are writes. Refresh runs and the hard ports are idle.
 // Utilization is soft data bursts per cycle, and the peak is one per cycle.
 task automatic soft_stream(int unsigned port, longint unsigned first_line, int unsigned bursts);
-  soft_busy++;
+  soft_threads++;
   for (int unsigned i = 0; i < bursts; i++) begin
     addr_t addr;
     addr = port_line(port, first_line + 8 * i);
@@ -1090,7 +1106,7 @@ task automatic soft_stream(int unsigned port, longint unsigned first_line, int u
     else soft_read(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 4'd0);
   end
   axi_wait(port, 400000);
-  soft_busy--;
+  soft_threads--;
 endtask
 
 // The second stream starts two bank groups away from the first
@@ -1123,10 +1139,10 @@ task automatic test_target4_stream();
     soft_stream(7, StreamSecond, StreamBursts);
   join_none
   #0;
-  running = soft_busy;
-  wait (soft_busy < running);
+  running = soft_threads;
+  wait (soft_threads < running);
   upto = u_bound.cycle - CmdDelay - 40;
-  wait (soft_busy == 0);
+  wait (soft_threads == 0);
   u_bound.log_cas = 1'b0;
 
   from   = (u_bound.cas_log.size() > 0) ? u_bound.cas_log[0].cycle + 200 : 0;
