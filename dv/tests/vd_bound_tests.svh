@@ -55,6 +55,27 @@ task automatic post_worst(bound_class_e kind, addr_t line);
   endcase
 endtask
 
+// CAS of port 1 and of other ranks between the start of port 0's request
+// and its last CAS, from the DFI log
+function automatic void count_ahead(longint unsigned start, output int unsigned ahead,
+                                    output int unsigned others);
+  int last;
+  ahead  = 0;
+  others = 0;
+  last   = -1;
+  foreach (u_bound.cas_log[i]) begin
+    if (u_bound.cas_log[i].rank == 0 && bank_owner(
+            active_cfg, 0, u_bound.cas_log[i].bank
+        ) == 0)
+      last = i;
+  end
+  for (int i = 0; i < last; i++) begin
+    if (u_bound.cas_log[i].cycle < start + CmdDelay) continue;
+    if (u_bound.cas_log[i].rank != 0) others++;
+    else if (bank_owner(active_cfg, 0, u_bound.cas_log[i].bank) == 1) ahead++;
+  end
+endfunction
+
 task automatic test_bound_worst(bound_class_e kind);
   cfg_t                       cfg;
   int unsigned                offsets   [$];
@@ -64,7 +85,9 @@ task automatic test_bound_worst(bound_class_e kind);
   longint unsigned            worst;
   int unsigned                built;
   int unsigned                caught;
-  logic        [NumPorts-1:0] chained;
+  int unsigned                ahead;
+  int unsigned                others;
+  int unsigned                behind;
 
   cfg = maint_cfg("h4", 208, 1'b1, 0);
   start_watchdog(200000);
@@ -103,6 +126,7 @@ task automatic test_bound_worst(bound_class_e kind);
   worst   = 0;
   built   = 0;
   caught  = 0;
+  behind  = 0;
   foreach (offsets[i]) begin
     longint          w;
     longint          spread;
@@ -118,17 +142,24 @@ task automatic test_bound_worst(bound_class_e kind);
     write_line(0, 8'h30, worst_line(kind, i, 1'b1));
     @(posedge clk iff trace_start[0]);
     @(negedge clk);
+    u_bound.cas_log.delete();
+    u_bound.cand_log.delete();
+    u_bound.log_cas = 1'b1;
     post_worst(kind, worst_line(kind, i, 1'b0));
     axi_wait(0, 20000);
     repeat (CmdDelay + 16) @(posedge clk);
     u_bound.settle_port(0);
+    u_bound.log_cas = 1'b0;
+    count_ahead(u_bound.last_start[0], ahead, others);
 
     relative = longint'(u_bound.last_start[0]) - w;
-    $display("%s: trial %0d: start %0d cycles from the window (+-%0d), %s, latency %0d, bound %0d",
-             class_name(kind), i, relative, spread, class_name(u_bound.last_class[0]),
-             u_bound.last_latency[0], class_bound(cfg, 0, u_bound.last_class[0]));
+    $display(
+        "%s: trial %0d: start %0d cycles from the window (+-%0d), %s, latency %0d, bound %0d, %0d CAS of port 1 and %0d of other ranks ahead",
+        class_name(kind), i, relative, spread, class_name(u_bound.last_class[0]),
+        u_bound.last_latency[0], class_bound(cfg, 0, u_bound.last_class[0]), ahead, others);
     if (u_bound.last_class[0] != kind) continue;
     built++;
+    if (ahead > 0) behind++;
     if (relative <= 0 && longint'(u_bound.last_end[0]) > w + refresh_slot_len(cfg, 0)) caught++;
     if (u_bound.last_latency[0] > worst) worst = u_bound.last_latency[0];
   end
@@ -136,10 +167,12 @@ task automatic test_bound_worst(bound_class_e kind);
   traffic_stop = 1'b1;
   wait (busy_ports == 0);
   $display("");
-  $display("%s: worst latency %0d cycles, bound %0d, ratio %0.3f, %0d of %0d held by the slot",
-           class_name(kind), worst, bound, real'(worst) / real'(bound), caught, built);
+  $display(
+      "%s: worst latency %0d cycles, bound %0d, ratio %0.3f, %0d of %0d held by the slot, %0d behind port 1",
+      class_name(kind), worst, bound, real'(worst) / real'(bound), caught, built, behind);
   test_check(built * 2 >= offsets.size(), $sformatf(
              "only %0d of %0d requests were of type %s", built, offsets.size(), class_name(kind)));
   test_check(caught > 0, "no request was held by the refresh slot of its rank");
+  test_check(behind > 0, "port 1 was never served ahead of a request");
   check_max_latency();
 endtask

@@ -402,8 +402,8 @@ task automatic backlog(int unsigned port, int unsigned count, bit write_first, b
   busy_ports--;
 endtask
 
-int unsigned soft_busy;
-bit          soft_stop;
+int unsigned soft_backlog_busy;
+bit          soft_backlog_stop;
 
 // Sequential lines of a soft port, reads and writes alternating. Reads go
 // to lines of their own, so that none waits behind a write the scheduler
@@ -411,15 +411,15 @@ bit          soft_stop;
 task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
                            int unsigned delay);
   longint unsigned first;
-  soft_busy++;
+  soft_backlog_busy++;
   repeat (delay) @(posedge clk);
   first = (port % 2) * 64'h10_0000;
-  for (int unsigned i = 0; i < count && !soft_stop; i++) begin
+  for (int unsigned i = 0; i < count && !soft_backlog_stop; i++) begin
     if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2));
     else read_line(port, 8'h4, port_line(port, first + 64'h8_0000 + i / 2));
   end
   axi_wait(port, 200000);
-  soft_busy--;
+  soft_backlog_busy--;
 endtask
 
 // Measurement window: from 200 cycles after the first CAS to the CAS before
@@ -457,9 +457,9 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count,
   last_full = u_bound.cycle - CmdDelay - 40;
   wait (busy_ports == 0);
   u_bound.log_cas = 1'b0;
-  soft_stop = 1'b1;
-  wait (soft_busy == 0);
-  soft_stop = 1'b0;
+  soft_backlog_stop = 1'b1;
+  wait (soft_backlog_busy == 0);
+  soft_backlog_stop = 1'b0;
 
   result = '{util: 0.0, span: 0, few: 0, gaps: 0, bursts: '{default: 0}};
   if (u_bound.cas_log.size() == 0) return;

@@ -358,8 +358,9 @@ module arb_l2_ref
   endfunction
 
   // Turn after the cycle's CAS of rank r (-1 for none) while in_turn held
-  // the turn. The pointer follows the rank in turn when it was found past
-  // the pointer, whoever issues.
+  // the turn. When another rank issues, the pointer is set to the rank in
+  // turn, which may lie past it. A second CAS counts only when it is already
+  // offered in this cycle.
   function automatic void move_turn(int r, int in_turn, bit write);
     cand_t second;
     int    port;
