@@ -5,7 +5,7 @@
 
 set -u
 status=0
-for tool in poppy gatesyn verilator slang; do
+for tool in poppy gatesyn verilator verilator_coverage slang yosys sby bitwuzla; do
   if ! command -v "$tool" >/dev/null 2>&1; then
     echo "missing tool: $tool" >&2
     status=1
@@ -17,3 +17,5 @@ echo "simulator:  $(poppy --version 2>&1 | head -n 1)"
 echo "synthesis:  $(gatesyn --version 2>&1 | head -n 1)"
 echo "lint:       $(verilator --version 2>&1 | head -n 1)"
 echo "lint:       $(slang --version 2>&1 | head -n 1)"
+echo "formal:     $(sby --version 2>&1 | head -n 1), $(yosys -V 2>&1 | head -n 1)"
+echo "solver:     bitwuzla $(bitwuzla --version 2>&1 | head -n 1)"
