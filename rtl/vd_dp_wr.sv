@@ -164,7 +164,9 @@ module vd_dp_wr
   // ---------------------------------------------------------------------------
   // Assertions
   // ---------------------------------------------------------------------------
-  `VD_ASSERT(a_wbuf_data_known, !(data_stage.valid && !data_stage.scrub) || !$isunknown(fetched),
+  // Bytes of a partial write outside its strobes may never have been written
+  // in the buffer, so the check is made on the merged line.
+  `VD_ASSERT(a_wbuf_data_known, !(data_stage.valid && !data_stage.scrub) || !$isunknown(merged),
              clk_i, rst_ni)
   `VD_ASSERT(a_fetch_matches_request,
              data_stage.valid && !data_stage.scrub |-> $past(wbuf_rd_o.valid, WbufRdDelay) && $past
