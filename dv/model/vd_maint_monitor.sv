@@ -1173,22 +1173,36 @@ module vd_maint_monitor
       end
     end
 
-    // A soft rank out of self-refresh takes at least one REF per frame
+    // A soft rank may postpone up to eight refreshes. Its credit rises at
+    // the start of its own window outside self-refresh and falls with each
+    // REF, and must never pass 8 at a window start.
     if (cfg.refresh.ref_en) begin
       for (int r = 0; r < NumRanks; r++) begin
+        int credit;
+        longint last;
         if (cfg.rank_hard[r] || cke_low[r]) continue;
+        credit = 0;
+        last   = from;
         for (longint f = first_frame; f <= last_frame; f++) begin
-          longint lo;
-          longint hi;
-          lo = origin + f * frame;
-          hi = lo + frame - 1;
-          if (lo < from || hi + 4 >= upto || in_self_refresh_during(r, lo - window, hi + 4))
-            continue;
-          if (count_in(r, CmdRef, lo, hi + 3) == 0) begin
+          longint start;
+          start = origin + f * frame + 2 * r * window;
+          if (start < from) continue;
+          if (start + window + 4 >= upto) break;
+          credit -= count_in(r, CmdRef, last, start - 1);
+          last = start;
+          if (credit < -8) begin
             bad++;
             if (verbose)
-              fail($sformatf("soft rank %0d has no REF in the frame of cycles %0d to %0d", r, lo, hi
-                   ));
+              fail($sformatf("soft rank %0d ran %0d refreshes ahead by cycle %0d", r, -credit,
+                             start));
+          end
+          if (in_self_refresh_during(r, start, start + window - 1)) continue;
+          credit++;
+          if (credit > 8) begin
+            bad++;
+            if (verbose)
+              fail($sformatf("soft rank %0d owes %0d refreshes at its window in cycle %0d",
+                             r, credit, start));
           end
         end
       end
