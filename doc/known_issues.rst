@@ -119,6 +119,13 @@ The table lists faults found by reading the design that no test shows yet.
      - The 4 KB crossing warning measures an unaligned INCR burst from its
        unaligned start address and can warn on a legal burst. It is a
        warning only and changes no check.
+   * - Scrub line in the refresh slot
+     - Section 14.8 of the specification and vd_ref size a scrub line with
+       the earlier per-line term (558 nCK at DDR4-3200), which takes the
+       read-to-rewrite time as CL + 3. Section 15.2 derives T_line from the
+       scrubber as built, with the read return time T_rmw (612 nCK). Under
+       the worst level 2 wait a slot with a rewrite can then end up to
+       54 nCK per line after its stop point allows.
    * - Latency bound
      - The bound is safe but large (134 cycles for an open read without
        maintenance, 1002 with refresh and the update slot, ``make bound``).
