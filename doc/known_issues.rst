@@ -26,17 +26,6 @@ The table lists the tests that fail on the current design.
        With some random starts the rank in turn waits on its own
        write-to-read time while no other rank has a CAS ready, and the bus
        idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
-   * - ``scrub_rewrite_hazard`` seed 1, ``scrub_hard_bound`` seeds 1 and
-       2, full build
-     - Normal commands of a hard rank resume before the end of its refresh
-       slot with scrub lines (rank 0 ACT in cycle 3624 of
-       ``scrub_hard_bound``, 26 cycles early with two lines). The slot is
-       sized with 558 nCK per scrub line, the value in the table of section
-       14.8, while the T_line formula and text of section 15.2 give 612 nCK.
-   * - ``scrub_fit_boundary`` seed 1, full build
-     - A commit whose slot with one scrub line is one cycle longer than W
-       by the T_line of section 15.2 is accepted. The commit check uses the
-       same 558 nCK per line.
 
 1.2 Missed targets
 ------------------

@@ -1483,10 +1483,10 @@ package vd_ref_pkg;
         2 * (b.ranks - 1) * b.t_turn + b.q_rd + b.q_wr + 10;
   endfunction
 
-  // Scrub lines of a refresh slot, nCK
+  // Scrub lines of a refresh slot with the request pipeline around them, nCK
   function automatic int scrub_slot_nck(cfg_t cfg);
-    if (!ScrubEnable || !cfg.refresh.scrub_en) return 0;
-    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg);
+    if (!ScrubEnable || !cfg.refresh.scrub_en || cfg.refresh.scrub_count == 0) return 0;
+    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg) + 16;
   endfunction
 
   // Walk position of a rank, a line index that counts bank group, bank, line
