@@ -137,9 +137,14 @@ and are not waived.
      - The self-refresh idle counter never counts. No test enters
        self-refresh through SR_IDLE.
    * - M02 (vd_csr_commit)
-     - The overlap check scans fewer port pairs. The refusal cases of
-       ``commit_refused`` and ``unit_csr`` place their overlaps on pairs the
-       reduced scan still reaches.
+     - The overlap check scans fewer port pairs, yet every refusal of
+       ``commit_refused`` still gets its code and its timing to the cycle.
+       Its cases place an overlap on each of the 28 port pairs (equal
+       windows, nested windows, and the pair alone), on every pair of ports
+       of one rank with up to four ports, and on every entry pair of 8- and
+       16-entry bank tables. An equivalence check of the mutated unit
+       against the original finds the refusal code logic changed, so the
+       configuration that reaches the difference is still to be found.
    * - M08 (vd_axi_port)
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
