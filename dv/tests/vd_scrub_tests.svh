@@ -72,7 +72,7 @@ task automatic test_ctrlupd_timeout();
     longint w;
     longint fall;
     longint next;
-    if (u_maint.grants[i].kind != 0 || u_maint.grants[i].fall == 0) continue;
+    if (u_maint.grants[i].kind != u_maint.GrantCtrl || u_maint.grants[i].fall == 0) continue;
     bare++;
     w    = window_start(longint'(u_maint.grants[i].rise));
     fall = longint'(u_maint.grants[i].fall);
@@ -312,7 +312,8 @@ task automatic wait_scrub_phase(int unsigned rank, int unsigned max_cycles, outp
   index = -1;
   for (int unsigned n = 0; n < max_cycles; n++) begin
     for (int k = first; k < u_maint.scrub_phases.size(); k++) begin
-      if (u_maint.scrub_phases[k].rank == rank && u_maint.scrub_phases[k].close != 0) begin
+      if (u_maint.scrub_phases[k].rank == rank && u_maint.scrub_phases[k].close != 0
+          && u_maint.scrub_phases[k].close_kind == CmdRef) begin
         index = k;
         return;
       end
@@ -388,11 +389,13 @@ task automatic scrub_slot_case(string what, int unsigned rank, plant_t plants[$]
   bit                             rewrite    [int unsigned];
   scrub_phase_t                   ph;
 
+  // The plant follows the walk position in the same time step, so that no
+  // scrub read can come between
   cfg = active_cfg;
-  while (u_maint.in_scrub[rank]) @(posedge clk);
-  first = u_maint.walk[rank];
   reg_read(RegCeCount, ce_before);
   reg_read(RegUeCount, ue_before);
+  while (u_maint.in_scrub[rank]) @(posedge clk);
+  first = u_maint.walk[rank];
 
   // Lines the slot reads, with their errors
   log_line = '{-1, -1};
@@ -531,7 +534,7 @@ task automatic test_scrub_errors(bit uncorrectable);
                scrub_line_time(cfg)));
   end
   test_check(expected_commit(cfg) == CommitOk, "the model refuses the scrub configuration");
-  scrub_bring_up(cfg, 16);
+  scrub_bring_up(cfg, 64);
 
   if (!uncorrectable) begin
     // A data bit, and a check bit alone, in one slot of hard rank 0
