@@ -413,9 +413,9 @@ module vd_soft
     return picked;
   endfunction
 
-  // The rank of a candidate is fixed by its place, a CAS needs no row and a
-  // PRE or ACT no column or tag, so those fields stay zero and cost no
-  // select.
+  // The rank of a candidate is fixed by its place and a PRE or ACT needs no
+  // column or tag, so those fields stay zero and cost no select. A CAS
+  // carries its row for the error logs.
   always_comb begin
     for (int i = 0; i < PoolDepth; i++) begin
       cas_of[i] = '0;
@@ -424,6 +424,7 @@ module vd_soft
                         CmdWr : CmdRd;
       cas_of[i].bg = line[i].bg;
       cas_of[i].ba = line[i].ba;
+      cas_of[i].row = line[i].row;
       cas_of[i].col = line[i].col;
       cas_of[i].tag = line_tag(line[i]);
 
