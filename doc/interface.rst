@@ -2640,15 +2640,15 @@ below.
      - Value
      - Effect
    * - AGE_CAP
-     - 64
-     - A line may be passed by 64 younger lines
+     - 16
+     - A line may be passed by 16 younger lines
    * - WR_HIGH
-     - 14
-     - Drain starts at 14 writes of the rank
+     - 16
+     - Drain starts at 16 writes of the rank
    * - WR_LOW
-     - 6
-     - Drain ends at 6 writes of the rank
+     - 8
+     - Drain ends at 8 writes of the rank
    * - QOS_AGE
-     - 0
-     - No QoS aging
+     - 64
+     - One QoS level gained every 64 cycles
 
