@@ -2494,8 +2494,8 @@ waiting, starting after the port it took last. A line is taken only when the
 pool has a free entry for it besides the line taken in the previous cycle. A
 partial write is taken only when one of the shared RMW entries 8 to 15 is
 free, and it holds that entry until its write is decided or withdrawn, so
-soft partial writes cannot delay a hard one. A line
-that is not taken waits at its map and does not stop the other soft ports.
+soft partial writes cannot delay a hard one. A line that is not taken waits
+at its map and does not stop the other soft ports.
 
 An entry leaves the pool when its CAS is decided, or for a partial write when
 its write is decided or its RMW read is found uncorrectable or lost (section
