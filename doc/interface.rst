@@ -2503,8 +2503,8 @@ waiting, starting after the port it took last. A line is taken only when the
 pool has a free entry for it besides the line taken in the previous cycle. A
 partial write is taken only when one of the shared RMW entries 8 to 15 is
 free, and it holds that entry until its write is decided or withdrawn, so
-soft partial writes cannot delay a hard one. A line
-that is not taken waits at its map and does not stop the other soft ports.
+soft partial writes cannot delay a hard one. A line that is not taken waits
+at its map and does not stop the other soft ports.
 
 An entry leaves the pool when its CAS is decided, or for a partial write when
 its write is decided or its RMW read is found uncorrectable or lost (section
@@ -2649,15 +2649,15 @@ below.
      - Value
      - Effect
    * - AGE_CAP
-     - 64
-     - A line may be passed by 64 younger lines
+     - 16
+     - A line may be passed by 16 younger lines
    * - WR_HIGH
-     - 14
-     - Drain starts at 14 writes of the rank
+     - 16
+     - Drain starts at 16 writes of the rank
    * - WR_LOW
-     - 6
-     - Drain ends at 6 writes of the rank
+     - 8
+     - Drain ends at 8 writes of the rank
    * - QOS_AGE
-     - 0
-     - No QoS aging
+     - 64
+     - One QoS level gained every 64 cycles
 
