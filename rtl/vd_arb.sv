@@ -118,8 +118,8 @@ module vd_arb
     end
   end
 
-  // The previous decision is also kept decoded per rank, with its effect
-  // values already selected by its phase. These registers are loaded from the
+  // The previous decision is also kept decoded per rank, with the effect
+  // values of its CAS already selected by the CAS phase. These registers are loaded from the
   // decision through a little logic, so synthesis cannot merge them with the
   // plain copies downstream, and they keep the per-rank decode and the phase
   // select off the start of the next decision.
@@ -130,7 +130,7 @@ module vd_arb
     logic [Ranks-1:0]       rank_touch;  // maintenance command of the rank
     logic [Ranks-1:0]       bank_touch;  // PRE or ACT of the rank
     phase_num_t [1:0][1:0]  cas_cas;     // same bg, write
-    phase_num_t [1:0]       act_act;     // same bg
+    phase_mask_t            pa_phase;    // one-hot
     phase_num_t             cas_pre;
   } prev_sel_t;
 
@@ -152,9 +152,9 @@ module vd_arb
       for (int w = 0; w < 2; w++) begin
         prev_sel_d.cas_cas[g][w] = effect.cas_cas[g][cas_issue.cmd == CmdWr][w][cas_issue.phase];
       end
-      prev_sel_d.act_act[g] = effect.act_act[g][pa_issue.phase];
     end
-    prev_sel_d.cas_pre = effect.cas_pre[cas_issue.cmd == CmdWr][cas_issue.phase];
+    prev_sel_d.cas_pre  = effect.cas_pre[cas_issue.cmd == CmdWr][cas_issue.phase];
+    prev_sel_d.pa_phase = phase_mask_t'(1) << pa_issue.phase;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -395,7 +395,12 @@ module vd_arb
         touched = prev_sel_q.rank_touch[r] || (prev_sel_q.bank_touch[r] &&
                   (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba));
 
-        act_phase = (act && prev_act_here[r]) ? prev_sel_q.act_act[prev_pa_q.bg == bg] : '0;
+        act_phase = '0;
+        for (int q = 0; q < NumPhases; q++) begin
+          if (act && prev_act_here[r] && prev_sel_q.pa_phase[q]) begin
+            act_phase = effect.act_act[prev_pa_q.bg == bg][q];
+          end
+        end
         pre_phase = (!act && prev_cas_here[r] && (prev_cas_q.bg == bg) && (prev_cas_q.ba == ba)) ?
                     prev_sel_q.cas_pre : '0;
 
@@ -454,6 +459,12 @@ module vd_arb
     return index;
   endfunction
 
+  phase_mask_t [Ranks-1:0] cas_first;
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) cas_first[r] = first_phase(cas_mask[r]);
+  end
+
   rank_idx_t turn_q, turn_d, turn_rank;
   logic kept_q, kept_d;
   logic cas_go, cas_keep;
@@ -488,7 +499,10 @@ module vd_arb
       cas_rank = by_legal;
     end
 
-    cas_phase = cas_go ? first_phase(cas_mask[cas_rank]) : '0;
+    cas_phase = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      if (cas_go && cas_rank == rank_idx_t'(r)) cas_phase = cas_first[r];
+    end
     cas_keep  = cas_next_live[cas_rank] && !(kept_q && turn_rank == turn_q) &&
                 !((cas_pick_slot[cas_rank].cmd == CmdWr) && !cas_next_wr[cas_rank]);
 
@@ -511,18 +525,39 @@ module vd_arb
   logic                    pa_go;
   phase_mask_t             pa_phase;
 
+  // Each rank's PRE/ACT outcome is prepared for every phase the CAS may take,
+  // and for no CAS, so the CAS decision only selects among them.
+  phase_mask_t [Ranks-1:0][NumPhases:0] pa_first;  // index NumPhases: no CAS
+  logic        [Ranks-1:0]              pa_clash;  // cannot go with its rank's CAS
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      logic same_rank;
-      same_rank = cas_go && (cas_rank == rank_idx_t'(r));
-      pa_elig[r] = pa_has[r] && ((pa_mask[r] & ~cas_phase) != '0) &&
-                   !(same_rank && (pa_maint[r] ||
-                                   (pa_pick_slot[r].bg == cas_pick_slot[cas_rank].bg &&
-                                    pa_pick_slot[r].ba == cas_pick_slot[cas_rank].ba)));
+      for (int q = 0; q < NumPhases; q++) begin
+        pa_first[r][q] = first_phase(pa_mask[r] & ~(phase_mask_t'(1) << q));
+      end
+      pa_first[r][NumPhases] = first_phase(pa_mask[r]);
+      pa_clash[r] = pa_maint[r] || ((pa_pick_slot[r].bg == cas_pick_slot[r].bg) &&
+                                    (pa_pick_slot[r].ba == cas_pick_slot[r].ba));
+    end
+  end
+
+  always_comb begin
+    phase_mask_t [Ranks-1:0] first;
+
+    for (int r = 0; r < Ranks; r++) begin
+      first[r] = cas_go ? '0 : pa_first[r][NumPhases];
+      for (int q = 0; q < NumPhases; q++) begin
+        if (cas_phase[q]) first[r] = pa_first[r][q];
+      end
+      pa_elig[r] = pa_has[r] && (first[r] != '0) &&
+                   !(cas_go && (cas_rank == rank_idx_t'(r)) && pa_clash[r]);
     end
     pa_rank  = first_from(pa_elig, pa_ptr_q);
     pa_go    = (pa_elig != '0);
-    pa_phase = pa_go ? first_phase(pa_mask[pa_rank] & ~cas_phase) : '0;
+    pa_phase = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      if (pa_go && pa_rank == rank_idx_t'(r)) pa_phase = first[r];
+    end
     pa_ptr_d = pa_go ? pa_rank + rank_idx_t'(1) : pa_ptr_q;
   end
 
