@@ -146,25 +146,30 @@ module vd_hcmd_req
   // Scrub commands in the port's bank
   // ===========================================================================
   // A scrub PRE or ACT to the bank of the current or newly accepted request is
-  // applied one cycle late, to keep the arbiter's late decision and the row
-  // compare off the head. The row is compared with the request's own in the
-  // next cycle. The head is then stale for one cycle, which is
-  // harmless because scrub commands come only while the rank is held.
-  rank_t target_rank;
-  bank_t target_bank;
-  logic  pa_on_target;
-  logic late_pre_q, late_pre_d;
-  logic late_act_q, late_act_d;
-  row_t late_row_q;
+  // applied one cycle late from a plain copy of the decision, to keep the
+  // arbiter's late decision off the head. The head is then stale for one
+  // cycle, which is harmless because scrub commands come only while the rank
+  // is held.
+  typedef struct packed {
+    logic  valid;
+    cmd_e  cmd;
+    rank_t rank;
+    bg_t   bg;
+    ba_t   ba;
+    row_t  row;
+  } pa_seen_t;
 
-  assign target_rank  = (state_q == StIdle) ? req_i.rank : req_q.rank;
-  assign target_bank  = (state_q == StIdle) ? {req_i.bg, req_i.ba} : {req_q.bg, req_q.ba};
-  assign pa_on_target = pa_issue_i.valid && !pa_pop && ((state_q != StIdle) || start_o) &&
-                        (pa_issue_i.rank == target_rank) &&
-                        ({pa_issue_i.bg, pa_issue_i.ba} == target_bank);
-  assign late_pre_d   = pa_on_target && (pa_issue_i.cmd == CmdPre);
-  assign late_act_d   = pa_on_target && (pa_issue_i.cmd == CmdAct);
+  pa_seen_t pa_seen_q;
+  logic     watch_q;
+  logic     pa_pop_q;
+  logic     late_hit;
+  logic     late_pre;
+  logic     late_act;
 
+  assign late_hit = watch_q && !pa_pop_q && pa_seen_q.valid && (pa_seen_q.rank == req_q.rank) &&
+                    (pa_seen_q.bg == req_q.bg) && (pa_seen_q.ba == req_q.ba);
+  assign late_pre = late_hit && (pa_seen_q.cmd == CmdPre);
+  assign late_act = late_hit && (pa_seen_q.cmd == CmdAct);
 
   // ===========================================================================
   // Request state
@@ -184,11 +189,11 @@ module vd_hcmd_req
     elapsed_d    = (elapsed_q == CyclesMax) ? elapsed_q : elapsed_q + 16'd1;
 
     // scrub command of the previous cycle, own PRE and ACT, PREA of the rank
-    if (late_pre_q) begin
+    if (late_pre) begin
       bank_d = BankClosed;
     end
-    if (late_act_q) begin
-      bank_d = (late_row_q == req_q.row) ? BankHit : BankMiss;
+    if (late_act) begin
+      bank_d = (pa_seen_q.row == req_q.row) ? BankHit : BankMiss;
     end
     if (pa_pop) begin
       bank_d = (head_q.cmd == CmdAct) ? BankHit : BankClosed;
@@ -276,9 +281,9 @@ module vd_hcmd_req
       data_first_q <= 1'b0;
       cas_phase_q  <= '0;
       head_q       <= '0;
-      late_pre_q   <= 1'b0;
-      late_act_q   <= 1'b0;
-      late_row_q   <= '0;
+      pa_seen_q    <= '0;
+      watch_q      <= 1'b0;
+      pa_pop_q     <= 1'b0;
     end else begin
       state_q      <= state_d;
       bank_q       <= bank_d;
@@ -291,9 +296,16 @@ module vd_hcmd_req
       data_first_q <= data_first_d;
       cas_phase_q  <= cas_issue_i.phase;
       head_q       <= head_d;
-      late_pre_q   <= late_pre_d;
-      late_act_q   <= late_act_d;
-      late_row_q   <= pa_issue_i.row;
+      pa_seen_q    <= '{
+          valid: pa_issue_i.valid,
+          cmd: pa_issue_i.cmd,
+          rank: pa_issue_i.rank,
+          bg: pa_issue_i.bg,
+          ba: pa_issue_i.ba,
+          row: pa_issue_i.row
+      };
+      watch_q      <= (state_q != StIdle) || start_o;
+      pa_pop_q     <= pa_pop;
     end
   end
 
