@@ -21,15 +21,6 @@ The table lists the tests that fail on the current design.
 
    * - Test
      - Reason
-   * - ``target2_random`` seed 2
-     - Data-bus utilization 0.593 against the target 0.633 (``make test``).
-       With some random starts the rank in turn waits on its own
-       write-to-read time while no other rank has a CAS ready, and the bus
-       idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
-   * - ``ecc_single_double`` seed 1
-     - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
-       The arbiter does not carry the row in its CAS decision, and the data
-       path logs the row from it.
    * - ``pd_slot`` seed 1, full build
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
@@ -48,17 +39,28 @@ The table lists the requirements' figures that are not met or not measured.
    * - Target
      - Status
    * - 400 MHz, whole controller
-     - ``make synth`` reports WNS -284.1 ps at ideal clocks (vd_timing, from
-       the registered CAS decision, which synthesis merges into one flop of
-       high fan-out) and +106.8 ps by the layout estimate. Every block laid
-       out alone by ``make pnr`` meets 2.5 ns at both corners. The whole
-       controller (666,135 cells) is not laid out.
+     - ``make synth`` reports WNS -381.9 ps at ideal clocks and +11.7 ps by
+       the layout estimate. The timing counters no longer load from the
+       decision, and vd_arb with vd_timing meets 2.5 ns on its own (+20.2 ps).
+       In the whole controller the decision takes about 600 ps longer, and the
+       failing paths all end at registers loaded from it (vd_hcmd heads, vd_pwr
+       and vd_ref state, the vd_dfi pipeline and the decoded copy in
+       vd_timing). Runs during these changes gave between -100.7 and
+       -381.9 ps for small RTL differences. Some runs start these paths at
+       the configuration registers, which reach the arbiter through the
+       maintenance hold of vd_ref and vd_pwr. The whole controller is not
+       laid out.
    * - Target 1 with soft saturation
      - Not measured: the soft scheduler is not connected, so the soft ports
        cannot load rank 3.
    * - Target 2
-     - Met for the in-phase start and random-start seed 1, missed for
-       random-start seed 2 (section 1.1).
+     - Met on the four-hard-rank map for the in-phase start and random starts
+       1 to 8. Not measured on h3s1 with the soft rank backlogged, because the
+       soft scheduler is not connected. No monitor checks the gap between
+       bursts while every rank has a CAS candidate. Such gaps still occur
+       (1 decision in 8 such cycles for random start 1, 2 in 1,604 for the
+       in-phase start), because the rank in turn and every other rank can
+       all be held by their own write-to-read times.
    * - Target 3 (CKE-low residency, load enables)
      - Not measured at the top level. The power unit's own bench reached a
        self-refresh residency of 61 to 81 % with its idle settings.
