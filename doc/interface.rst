@@ -1271,9 +1271,9 @@ which keep its data after the old data on the bus. The old request keeps its
 own end E of section 12.1, and its latency is reported in the cycle after
 that decision. A request whose RMW write is withdrawn ends when the
 withdrawal is known and is not measured, and the next line may be accepted
-from the following cycle. A PREA closes all rows of its
-rank, and the next request to a closed bank issues an ACT first. This holds
-also for a PREA decided in the cycle the request is accepted.
+from the following cycle. A PREA closes all rows of its rank, and the next
+request to a closed bank issues an ACT first. This holds also for a PREA
+decided in the cycle the request is accepted.
 
 11.2 Decisions
 --------------
@@ -1612,9 +1612,9 @@ A partial write adds its write to the bound of its RMW read:
    bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
 
 Here X_rd uses the A_rd of the open or close type, and t_rd bounds the
-decision cycle of the RMW read. The write then waits for its own RMW read by
-T_rmw, which is longer than O_wr. The bound in nanoseconds is the bound in cycles times
-2.5.
+decision cycle of the RMW read. The write is offered T_rmw cycles after that
+read, once its data is stored, which is later than its own spacing O_wr after
+the read. The bound in nanoseconds is the bound in cycles times 2.5.
 
 12.5 Maintenance terms
 ----------------------
