@@ -58,6 +58,14 @@ function automatic cfg_t soft_cfg(string map);
   return cfg;
 endfunction
 
+// SOFT settings under which targets 3 and 4 are specified
+function automatic void target_sched(ref cfg_t cfg);
+  cfg.sched.age_cap = 8'd64;
+  cfg.sched.wr_high = 5'd14;
+  cfg.sched.wr_low  = 5'd6;
+  cfg.sched.qos_age = 8'd0;
+endfunction
+
 // Refresh with the timing set's own tREFI and ZQ calibration
 function automatic cfg_t soft_refresh_cfg(string map);
   cfg_t cfg;
@@ -704,8 +712,9 @@ endtask
 // ===========================================================================
 // A read opens row A, a miss to row B of the same bank follows, and then
 // many hits to row A. tRAS of the new row holds the miss's PRE while the hits
-// arrive. Once the miss has aged, the scheduler offers its PRE next to hits
-// to the same bank, which level 1 must never issue in one cycle. The device
+// arrive, so hits pass the miss until it has aged after AGE_CAP - 4 passes.
+// The scheduler then offers the miss's PRE while hits to the same bank are
+// still waiting, which level 1 must never issue in one cycle. The device
 // model checks every command.
 task automatic test_soft_age_cap();
   cfg_t         cfg;
@@ -714,7 +723,7 @@ task automatic test_soft_age_cap();
   bit           miss_seen;
 
   cfg = soft_cfg("h3s1");
-  cfg.sched.age_cap = 8'd4;
+  cfg.sched.age_cap = 8'd12;
   start_watchdog(200000);
   bring_up(cfg);
   region = '{selects: 1, banks: 1, rows: 2, cols: 64};
@@ -1032,6 +1041,7 @@ task automatic test_target3_idle();
   int unsigned     refs;
 
   cfg               = soft_refresh_cfg("h3s1");
+  target_sched(cfg);
   cfg.pwr.pd_en     = 4'b1000;
   cfg.pwr.pd_idle   = 16'd0;
   cfg.pwr.sr_en     = SelfRefresh ? 4'b1000 : 4'b0000;
@@ -1122,6 +1132,7 @@ task automatic test_target4_stream();
   real             util;
 
   cfg = soft_refresh_cfg("h3s1");
+  target_sched(cfg);
   start_watchdog(300000);
   bring_up(cfg);
 
