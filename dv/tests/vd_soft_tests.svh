@@ -1000,7 +1000,7 @@ task automatic test_target1_soft_sat();
            lines);
   test_check(lines > 1000, $sformatf("soft ports completed only %0d line accesses", lines));
   check_max_latency();
-  if (!cfg.refresh.scrub_en) check_counters();
+  check_counters();
 endtask
 
 // ===========================================================================
