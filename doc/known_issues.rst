@@ -21,16 +21,6 @@ The table lists the tests that fail on the current design.
 
    * - Test
      - Reason
-   * - ``pd_slot`` seed 1, full build
-     - A PDE is decided in the first cycle of a hard rank's refresh slot
-       (rank 2, cycle 3768) and undone by a PDX two cycles later. The
-       specification keeps power-down out of the slot. The power unit
-       decides its entry from the hold of the previous cycle.
-   * - ``self_refresh`` seed 1, full build
-     - The REF that precedes the SRE of soft rank 3 falls 359 nCK after the
-       slot REF of rank 1 (nCK 45432 and 45791, tRFC 560). The requirements
-       let no two ranks refresh together. The self-refresh entry places its
-       REF outside the rank's own refresh window.
 
 1.2 Missed targets
 ------------------
@@ -107,21 +97,9 @@ The table lists faults found by reading the design that no test shows yet.
 
    * - Item
      - Reason
-   * - Refresh slot longer than its window
-     - A timing set whose refresh slot exceeds W = tREFI / 32 is not refused
-       at commit. vd_ref clips the slot and a REF or ZQCS can be lost; only
-       a simulation assertion catches it.
-   * - Update slot during DFI low power
-     - The update slot does not wait for the DFI low-power exit. Firmware
-       must keep LP_WAKEUP_CYCLES below 14 when LP_EN and UPD_SLOT are both
-       set.
    * - Soft refresh credit in self-refresh
      - The soft-rank refresh credit drifts towards -8 while the rank is in
        self-refresh. Harmless while the soft scheduler is not connected.
-   * - Rank without a CKE entry in the init table
-     - Refresh and commit requests reach a rank whose CKE the table never
-       raised, and a commit then hangs. The specification requires a CKE
-       entry for every rank.
    * - Complete-bound table for writes
      - Section 12.6 of the specification lists open and close writes without
        the self-refresh PHY-master term X_sr (883 and 918 cycles), while its
@@ -165,9 +143,14 @@ and are not waived.
      - The self-refresh idle counter never counts. No test enters
        self-refresh through SR_IDLE.
    * - M02 (vd_csr_commit)
-     - The overlap check scans fewer port pairs. The refusal cases of
-       ``commit_refused`` and ``unit_csr`` place their overlaps on pairs the
-       reduced scan still reaches.
+     - The overlap check scans fewer port pairs, yet every refusal of
+       ``commit_refused`` still gets its code and its timing to the cycle.
+       Its cases place an overlap on each of the 28 port pairs (equal
+       windows, nested windows, and the pair alone), on every pair of ports
+       of one rank with up to four ports, and on every entry pair of 8- and
+       16-entry bank tables. An equivalence check of the mutated unit
+       against the original finds the refusal code logic changed, so the
+       configuration that reaches the difference is still to be found.
    * - M08 (vd_axi_port)
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
