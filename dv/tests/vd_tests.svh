@@ -405,18 +405,20 @@ endtask
 int unsigned soft_backlog_busy;
 bit          soft_backlog_stop;
 
-// Sequential lines of a soft port, reads and writes alternating. Reads go
-// to lines of their own, so that none waits behind a write the scheduler
-// holds for its drain. They run until the hard ports are done.
+// Lines of one row of a soft port, reads and writes alternating, so every
+// access is a row hit. Writes walk bank groups 0 and 1, reads bank groups 2
+// and 3, so that no read waits behind a write the scheduler holds for its
+// drain. Port 6 uses bank 0 of each group and port 7 bank 1. The lines run
+// until the hard ports are done.
 task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
                            int unsigned delay);
   longint unsigned first;
   soft_backlog_busy++;
   repeat (delay) @(posedge clk);
-  first = (port % 2) * 64'h10_0000;
+  first = (port % 2) * 512;
   for (int unsigned i = 0; i < count && !soft_backlog_stop; i++) begin
-    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2));
-    else read_line(port, 8'h4, port_line(port, first + 64'h8_0000 + i / 2));
+    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2 % 256));
+    else read_line(port, 8'h4, port_line(port, first + 256 + i / 2 % 256));
   end
   axi_wait(port, 200000);
   soft_backlog_busy--;
