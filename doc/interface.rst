@@ -27,8 +27,8 @@ This release contains the hard path (the AXI ports, the address maps, the
 hard front end, the arbiter with its timing tracker, the data path with ECC
 and read-modify-write, the DFI block and the registers), refresh with ZQ
 calibration and the DFI update slot, power management, the init table player
-(section 14) and the patrol scrubber (section 15). The soft scheduler is not
-present, and section 16 gives its behaviour for the release that adds it.
+(section 14), the patrol scrubber (section 15) and the soft scheduler
+(section 16).
 
 1.1 Build options
 -----------------
@@ -474,9 +474,8 @@ read may pass a write that still waits for its data. While a commit runs
 sends no new line to the back end.
 
 A disabled port (PORTp_CFG.ENABLE clear) still accepts transactions and
-answers each line with DECERR, without a DRAM access. In this release no
-soft rank is served, so a soft port's lines inside its window are held and
-its transactions do not complete (section 16.1).
+answers each line with DECERR, without a DRAM access. A soft port's line
+waits at its address map until the soft scheduler takes it (section 16.1).
 
 4.4 Responses
 -------------
@@ -647,8 +646,11 @@ address or resource, or states that the order is free.
    * - A hard and a soft port, one DRAM location
      - Cannot happen. Soft ports reach only soft ranks.
    * - Two soft ports, one line
-     - Served in the order the lines reach the soft scheduler's pool. Each
-       line access is atomic (not in this release).
+     - Served in the order the lines reach the soft scheduler's pool, and
+       each line access is atomic. An access is ordered after every access of
+       the other port to the line whose response (B, or the last R beat) was
+       sent before its own AW or AR was accepted. The order of overlapping
+       accesses is free (section 16.5).
    * - Write, then read of the same bytes, AR accepted after the write's B,
        any port
      - The read returns the written data.
@@ -701,8 +703,8 @@ writing them and are part of the specification: a candidate whose entry issued
 in the previous cycle is dropped and the second candidate stands in (without
 it the pool model issues a freed entry), and a candidate is never taken from
 an entry that was free at the start of the cycle in which the candidates were
-registered. Both apply to the soft scheduler, which is not in this release;
-its planned test is ``soft_back_to_back``.
+registered. Both are built into the soft scheduler (section 16.2), and
+``soft_back_to_back`` is their test.
 
 7 Error cases
 =============
@@ -1311,7 +1313,7 @@ Each hard rank has two queues of its requestors:
 
 Requestors that become active in the same cycle enter in port order. A soft
 rank instead offers the CAS and PRE/ACT candidates chosen by the soft
-scheduler (section 16.1).
+scheduler (section 16.2).
 
 While scrub_i of the arbiter is set for a rank, the rank takes its candidates
 from the patrol scrubber (section 15.2) instead, whatever its role. The
@@ -1320,7 +1322,9 @@ every command issued from them carries source SrcScrub and the scrubber's
 tag. Maintenance commands of the rank keep their place, and levels 2 and 1
 treat the rank as any other. Hard requestors of the rank follow the
 scrubber's PRE and ACT commands in their own banks, so their next command
-matches the bank state after the scrub.
+matches the bank state after the scrub. A requestor's head reflects such a
+command from the second cycle after its decision, which is always within the
+hold of the refresh slot.
 
 11.4 Level 2 CAS
 ----------------
@@ -1885,8 +1889,7 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - No hard request over its bound
      - Each hard request of each test is checked against its type's bound
        (section 12), with refresh, the update slot and power-down active,
-       and with both soft ports saturating rank 3 once the soft scheduler is
-       built.
+       and with both soft ports saturating rank 3.
    * - 2 Backlogged ranks
      - Utilization at least 0.95 x 4 / (4 + tRTR), 0.633 with tRTR = 2
      - Four hard ranks of two ports, every port issuing open requests that
@@ -1898,12 +1901,16 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
        registers loaded in at most 10 percent of idle cycles
      - Soft ports idle 90 percent of the time. Residency is the share of nCK
        with cke low on the soft rank. Register loads and idle cycles are
-       counted as section 13.1 gives. The soft traffic needs the soft
-       scheduler (section 16.1).
+       counted as section 13.1 gives. The soft rank uses the settings of
+       section 16.6.
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Needs the soft scheduler (section 16.1).
+       Peak is one line per cycle. Map h3s1 with REF_EN set, hard ports idle
+       and the settings of section 16.6. Each of ports 6 and 7 streams
+       sequential bursts, the two streams starting two bank groups apart in
+       rank 3. Utilization is the number of rank-3 bursts over a window of
+       at least 2000 cycles.
 
 13.1 Data register loads
 ------------------------
@@ -2037,8 +2044,10 @@ command as soon as the timing set allows:
 ZQ_INTERVAL 0 acts as 1. The slots of each rank are counted from reset, or from
 the commit that last set ZQ_EN after it was clear, so with ZQ_INTERVAL 4 the
 fourth, eighth and every later fourth slot of the rank carry a ZQCS. A rank in
-power-down takes a PDX first (section 14.4). A rank whose STATUS.CKE_LOW bit
-is set takes no slot, and its window stays empty.
+power-down takes a PDX first (section 14.4). A slot that meets a soft rank
+in its own self-refresh completes its commands without a command on the DFI
+(section 14.5). A rank whose STATUS.CKE_LOW bit is set takes no slot, and its
+window stays empty.
 
 The scrub phase hands the rank to the patrol scrubber, which reads and
 rewrites up to SCRUB_COUNT lines (section 15.2) while the rank stays held for
@@ -2079,17 +2088,22 @@ command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
    T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
    N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
                + ZQ_EN (tZQCS + W_pa)
-               + SCRUB_EN SCRUB_COUNT T_line                         nCK
+               + SCRUB_EN (SCRUB_COUNT T_line + 16)                  nCK
    T_wake    = ceil((tCKE + tXP) / 4) + 8
                + LP_EN LP_WAKEUP_CYCLES                              cycles
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
-   S_stop    = ceil((T_line + W_pa + max(tRFC, 8)
-                     + ZQ_EN (tZQCS + W_pa)) / 4) + 4                cycles
+   S_stop    = ceil((T_line + max(tRFC, 8)
+                     + ZQ_EN (tZQCS + W_pa)) / 4) + 2                cycles
 
 with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
 time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
-BUILD=min. T_close covers the last command before the slot, and T_wake a rank
-that must leave power-down first. A commit for which ceil(N_slot / 4) +
+BUILD=min, and as 0 when SCRUB_COUNT is 0. T_close covers the last command
+before the slot, and T_wake a rank that must leave power-down first. The 16
+nCK of the scrub term cover the request pipeline from the PREA to the first
+ACT and from the last PRE to the REF. A line whose ACT is decided in the first
+cycle of scrub_stop still has its PRE, the REF, tRFC and the ZQCS inside the
+slot, so every programmed line runs even when the PREA waits the whole
+T_close. A commit for which ceil(N_slot / 4) +
 PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
 8.4), so the cut to W applies only in the six cycles after a commit.
 
@@ -2273,9 +2287,9 @@ dfi_phymstr_ack. The handoff is the only PHY master request served outside
 an update slot. The player holds every rank while it runs and spaces its
 commands by the active timing set, which must be committed first. The table
 must raise cke on every rank with a Cke entry. A rank that the player leaves
-with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot, the
-PREA step of a commit passes it by, and a commit whose configuration uses it
-is refused with CkeLow (section 8.4), so no request to it is left waiting.
+with cke low has its STATUS.CKE_LOW bit set. It takes no refresh slot and no
+normal command, the PREA step of a commit passes it by, and a commit whose
+configuration uses it is refused with CkeLow (section 8.4).
 
 14.8 Values for DDR4-3200
 -------------------------
@@ -2300,11 +2314,11 @@ this section are as follows.
      - 13 cycles
      - Refresh slot of a rank with PD_EN set, LP_EN clear
    * - T_line
-     - 558 nCK
-     - One scrub line, adds 140 cycles per line to T_slot(r)
+     - 612 nCK
+     - One scrub line (section 15.2)
    * - S_stop
-     - 324 cycles
-     - Scrub stop with ZQ_EN set (288 with ZQ_EN clear)
+     - 332 cycles
+     - Scrub stop with ZQ_EN set (295 with ZQ_EN clear)
    * - D_upd
      - 14 cycles
      - Update slot drain
@@ -2316,7 +2330,7 @@ this section are as follows.
      - DFI low-power entry
 
 Section 12.6 gives T_slot(r) for DDR4-3200 without scrub lines. One scrub
-line makes it 344 cycles with ZQ_EN set and 308 with ZQ_EN clear (PD_EN
+line makes it 361 cycles with ZQ_EN set and 325 with ZQ_EN clear (PD_EN
 clear), and two lines exceed W, which a commit refuses.
 
 14.9 Limitations
@@ -2469,23 +2483,181 @@ index advances by one with the PRE of every started line, including a line
 whose read was lost, and wraps from the last line of the rank to line 0. A
 full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
 
-16 Units not in this release
-============================
+16 Soft scheduler
+=================
 
-The unit below is not present in this release. Its interfaces are in place
-and tied idle, and its externally visible behaviour is fixed here.
+Every soft rank is served by one soft scheduler, which holds a single pool of
+32 line requests shared by all soft ranks. The pool chooses the commands of
+each soft rank and offers them to level 2 in place of the level 3 queues of a
+hard rank (section 11.3). Rank 3 of map h3s1 and ranks 2 and 3 of a map with
+two soft ranks are served alike. The full build reorders the pool, and
+BUILD=min serves each soft rank in arrival order from the same pool
+(section 16.4). Settings are taken from the SOFT register (section 8.6.9).
 
-16.1 Soft scheduler
--------------------
+16.1 Pool
+---------
 
-Each soft rank gets a pool of 32 line requests filled at one line per cycle,
-round-robin among the soft ports. The scheduler prefers row hits, but no
-request is passed by more than AGE_CAP younger hits. Writes are held and
-drained between the WR_HIGH and WR_LOW watermarks, and AxQOS orders requests,
-with one level gained every QOS_AGE cycles of waiting. Accesses to one line
-keep their arrival order, and a partial write holds its line from its RMW
-read to its write. The scheduler offers level 2 only active candidates. When
-a soft rank keeps its turn (section 11.4), its next CAS is the candidate it
-offered second, which is not a read behind a write.
-Soft partial writes share RMW entries 8 to 15, so they cannot delay a hard
-one. In BUILD=min each soft rank is served in FCFS order.
+The address maps of the soft ports offer their lines to the pool, which
+takes at most one line per cycle, round-robin over the soft ports with a line
+waiting, starting after the port it took last. A line is taken only when the
+pool has a free entry for it besides the line taken in the previous cycle. A
+partial write is taken only when one of the shared RMW entries 8 to 15 is
+free, and it holds that entry until its write is decided or withdrawn, so
+soft partial writes cannot delay a hard one. A line
+that is not taken waits at its map and does not stop the other soft ports.
+
+An entry leaves the pool when its CAS is decided, or for a partial write when
+its write is decided or its RMW read is found uncorrectable or lost (section
+7). A partial write issues its RMW read, waits until the data path has stored
+the old line and then issues its write.
+
+A soft rank has work while the pool holds a line of it or a soft port's line
+for it waits at an address map. Work keeps the rank out of power-down and
+brings it out of power-down or self-refresh (sections 14.4 and 14.5). A soft
+rank with a line in the pool is busy for its refresh credit (section 14.2). A
+commit waits until the pool is empty (section 8.4).
+
+16.2 Candidates
+---------------
+
+Each cycle the scheduler offers each soft rank up to two CAS candidates and
+two PRE or ACT candidates, all of them active (section 11.2), in priority
+order. They are chosen one cycle ahead from the pool as it stood at the start
+of that cycle. A CAS candidate is a line whose row is open and whose tRCD has
+passed. A line whose bank is precharged offers an ACT, and one whose bank has
+another row open offers a PRE.
+
+A candidate whose line had a command decided in the previous cycle, or whose
+bank took a PRE, ACT or PREA in the previous cycle, is dropped, and the next
+candidate stands in. A candidate is never taken from an entry that was free at
+the start of the cycle in which the candidates were chosen. A soft rank can
+therefore have CAS commands decided in consecutive cycles, tCCD_S apart when
+the two lines are in different bank groups. When a soft rank keeps its turn
+(section 11.4), its next CAS is the candidate it offered second, which is not
+a read behind a write.
+
+The scheduler recognises its own CAS commands by rank, port, buffer slot and
+direction. A CAS of a hard requestor or of the patrol scrubber does not change
+the pool, while every PRE, ACT and PREA of a soft rank, whatever its source,
+updates the open rows the pool sees.
+
+16.3 Order of service
+---------------------
+
+In the full build the candidates of a soft rank follow the priority below,
+from first to last. Each step decides only between lines that the previous
+steps leave equal.
+
+.. list-table:: Soft priority
+   :header-rows: 1
+   :widths: 10 90
+
+   * - Step
+     - Rule
+   * - 1
+     - Aged lines go first, oldest first.
+   * - 2
+     - The write of a partial write whose old line is stored goes next.
+   * - 3
+     - A line in another bank group than the rank's CAS decided in the
+       previous cycle goes first, so consecutive CAS commands meet tCCD_S.
+   * - 4
+     - The higher QoS level goes first.
+   * - 5
+     - The older line goes first.
+
+Row hits go first because only a line whose row is open can offer a CAS. A
+PRE is offered only when no line that hits the open row of its bank can go on,
+where a younger hit counts only while the line asking for the PRE is not
+aged.
+
+A line waiting for its first CAS (the RMW read of a partial write) is passed
+when a younger line of its rank has a CAS decided. A line is never passed more
+than AGE_CAP times. It becomes aged once it has been passed AGE_CAP - 4 times,
+or on arrival when AGE_CAP is 4 or less, because up to four younger CAS
+commands may already be on their way. While an aged line cannot take its CAS,
+no younger line of its rank is offered a CAS, PRE or ACT. With AGE_CAP 0, the
+reset value, no line is passed, and the first CAS commands of each soft rank
+are decided in arrival order.
+
+A line starts with the AxQOS value of its burst. One counter for the whole
+pool ticks every QOS_AGE cycles, and at each tick every line in the pool gains
+one level, up to level 15. With QOS_AGE 0 the levels stay.
+
+With WR_HIGH above zero each soft rank batches its writes. A drain starts
+when the pool holds WR_HIGH or more writes of the rank and ends when it holds
+WR_LOW or fewer, where a partial write counts as a write from its arrival to
+its write. Outside a drain the writes of the rank are held while one of its
+reads waits, and during a drain its reads are held while one of its writes
+waits. Aged lines and the write of a partial write whose old line is stored
+are never held. WR_LOW must be below WR_HIGH. With WR_HIGH 0 nothing is held.
+
+16.4 BUILD=min
+--------------
+
+BUILD=min uses the same pool without reordering. The CAS commands of each
+soft rank are decided in the order in which its lines reached the pool, and
+no CAS of a younger line is decided between the RMW read and the write of a
+partial write. The second oldest line of a rank may open its row while the
+oldest waits, when the two are in different banks. The SOFT register has no
+effect.
+
+16.5 Ordering at the ports
+--------------------------
+
+Accesses to one line are performed in the order in which they reached the
+pool, in both builds. A partial write is atomic, and no access to its line
+comes between its RMW read and its write. The rules that follow at the ports
+are given below. Responses of one ID keep acceptance order (section 4.4).
+
+.. list-table:: Soft ordering at the ports
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Case
+     - Outcome
+   * - One port, two writes to one line
+     - The write whose AW was accepted later leaves the final value.
+   * - One port, a read and a write of one line
+     - The read sees the write when the write's B was sent before the AR
+       was accepted. Otherwise it sees all of the line before the write or
+       all of it after.
+   * - Two ports, two accesses to one line
+     - An access sees, or overwrites, every access of the other port whose
+       response (B, or the last R beat) was sent before its own AW or AR was
+       accepted.
+   * - Two ports, overlapping writes to one line
+     - Free. The write that reached the pool later leaves the final value,
+       and a later read returns all of one of them for each line.
+   * - Lines at different addresses
+     - Free, across ports, IDs and directions.
+
+The message and pool models of section 6.1 check these rules with two ports.
+
+16.6 Settings
+-------------
+
+SOFT resets to zero, which serves each soft rank in arrival order without
+write batching. Targets 3 and 4 (section 13) are measured with the settings
+below.
+
+.. list-table:: SOFT settings of the targets
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Field
+     - Value
+     - Effect
+   * - AGE_CAP
+     - 64
+     - A line may be passed by 64 younger lines
+   * - WR_HIGH
+     - 14
+     - Drain starts at 14 writes of the rank
+   * - WR_LOW
+     - 6
+     - Drain ends at 6 writes of the rank
+   * - QOS_AGE
+     - 0
+     - No QoS aging
+

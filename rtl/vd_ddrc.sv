@@ -332,6 +332,7 @@ module vd_ddrc
   logic [NumRanks-1:0]           ref_hold_next;
   logic [NumRanks-1:0]           rank_self;
   logic                          lp_active;
+
   always_comb begin
     ref_cfg = cfg;
     if (!dram_ready) begin

@@ -48,6 +48,7 @@ module vd_maint_monitor
   bit              next_valid = 1'b0;
   bit              have_cfg = 1'b0;
   bit              ready = 1'b0;  // DRAM initialised, maintenance may run
+  logic [NumRanks-1:0] cke_low = '0;  // ranks the init player left with CKE low
   longint unsigned ready_cycle = 0;
   longint unsigned cycle = 0;
   int unsigned     errors = 0;
@@ -158,6 +159,7 @@ module vd_maint_monitor
     lp_ack_seen         = 1'b0;
     have_cfg            = 1'b0;
     ready               = 1'b0;
+    cke_low             = '0;
     origin_known        = 1'b0;
   endfunction
 
@@ -213,6 +215,11 @@ module vd_maint_monitor
     cfg        = c;
     have_cfg   = 1'b1;
     next_valid = 1'b0;
+  endfunction
+
+  // STATUS.CKE_LOW as read after the init player: these ranks take no command
+  function automatic void set_cke_low(logic [NumRanks-1:0] ranks);
+    cke_low = ranks;
   endfunction
 
   // STATUS.INIT_DONE seen: refresh, update slot and power management run
@@ -272,6 +279,7 @@ module vd_maint_monitor
 
   function automatic void record(int rank, cmd_e kind, int phase);
     bit scrub;
+    if (cke_low[rank]) fail($sformatf("%s to rank %0d, which the init player left with CKE low", kind.name(), rank));
     scrub        = is_normal(kind) && in_scrub[rank];
     last_command = cycle;
     command_seen = 1'b1;
@@ -1165,22 +1173,36 @@ module vd_maint_monitor
       end
     end
 
-    // A soft rank out of self-refresh takes at least one REF per frame
+    // A soft rank may postpone up to eight refreshes. Its credit rises at
+    // the start of its own window outside self-refresh and falls with each
+    // REF, and must never pass 8 at a window start.
     if (cfg.refresh.ref_en) begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (cfg.rank_hard[r]) continue;
+        int credit;
+        longint last;
+        if (cfg.rank_hard[r] || cke_low[r]) continue;
+        credit = 0;
+        last   = from;
         for (longint f = first_frame; f <= last_frame; f++) begin
-          longint lo;
-          longint hi;
-          lo = origin + f * frame;
-          hi = lo + frame - 1;
-          if (lo < from || hi + 4 >= upto || in_self_refresh_during(r, lo - window, hi + 4))
-            continue;
-          if (count_in(r, CmdRef, lo, hi + 3) == 0) begin
+          longint start;
+          start = origin + f * frame + 2 * r * window;
+          if (start < from) continue;
+          if (start + window + 4 >= upto) break;
+          credit -= count_in(r, CmdRef, last, start - 1);
+          last = start;
+          if (credit < -8) begin
             bad++;
             if (verbose)
-              fail($sformatf("soft rank %0d has no REF in the frame of cycles %0d to %0d", r, lo, hi
-                   ));
+              fail($sformatf("soft rank %0d ran %0d refreshes ahead by cycle %0d", r, -credit,
+                             start));
+          end
+          if (in_self_refresh_during(r, start, start + window - 1)) continue;
+          credit++;
+          if (credit > 8) begin
+            bad++;
+            if (verbose)
+              fail($sformatf("soft rank %0d owes %0d refreshes at its window in cycle %0d",
+                             r, credit, start));
           end
         end
       end
