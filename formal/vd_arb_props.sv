@@ -360,7 +360,12 @@ module vd_arb_props
   end
 
   `VD_PROP(p_fcfs, fcfs_ok)
+
+  // The proofs stop short of the longest wait, so the bound is left out of
+  // them rather than shown as a pass it could not fail.
+`ifndef FORMAL
   `VD_PROP(p_cas_bound, !check_bound_i || bound_ok)
+`endif
 
   // ===========================================================================
   // Backlogged bursts sit at most tRTR apart
