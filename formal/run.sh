@@ -21,9 +21,10 @@ secs=$((SECONDS - start))
 # =============================================================================
 # Result of every property, from the status database of the run
 # =============================================================================
-# Each property keeps the last row written for it. A bounded proof that ran
-# to its depth is a pass; anything else, or a task that did not finish,
-# fails the run.
+# Each property keeps the last row written for it. Step is the last step
+# checked by a bounded proof, or the step at which a cover was reached,
+# counted from 0. A bounded proof that ran to its depth is a pass. Anything
+# else, or a task that did not finish, fails the run.
 sby --status --statusfmt csv "$out/vd_arb_hard" >"$out/status.csv" 2>>"$out/sby.log"
 
 python3 - "$out/status.csv" "$here/vd_arb.sby" <<'EOF'
@@ -31,9 +32,12 @@ import csv
 import re
 import sys
 
+# The CSV follows a short summary in the same output
 rows = {}
 with open(sys.argv[1], encoding="utf-8") as source:
-    for row in csv.DictReader(source):
+    text = source.read().splitlines()
+    header = next((i for i, line in enumerate(text) if line.startswith("time,")), len(text))
+    for row in csv.DictReader(text[header:]):
         name = row["name"].replace("\\", "").split(".")[-1].strip()
         key = (row["task_name"], name)
         if key not in rows or float(row["time"]) >= float(rows[key]["time"]):
@@ -47,13 +51,13 @@ with open(sys.argv[2], encoding="utf-8") as source:
             depths[match.group(1)] = int(match.group(2))
 
 bad = 0
-print(f"{'task':<8}{'property':<22}{'kind':<8}{'result':<10}{'depth':>6}  {'required':>8}")
+print(f"{'task':<8}{'property':<22}{'kind':<8}{'result':<10}{'step':>6}{'depth':>7}")
 for (task, name), row in sorted(rows.items()):
     status = row["status"]
-    depth = row["depth"] or "-"
+    step = row["depth"] or "-"
     want = depths.get(task, 0)
     ok = status == "PASS"
-    print(f"{task:<8}{name:<22}{row['kind'].lower():<8}{status:<10}{depth:>6}  {want:>8}")
+    print(f"{task:<8}{name:<22}{row['kind'].lower():<8}{status:<10}{step:>6}{want:>7}")
     if not ok:
         bad += 1
 print()
