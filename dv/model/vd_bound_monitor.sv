@@ -89,6 +89,7 @@ module vd_bound_monitor
   end
 
   function automatic void fail(string msg);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= 20) $error("bound monitor: %s", msg);
   endfunction
@@ -123,6 +124,7 @@ module vd_bound_monitor
   // Close the requests whose last data is over. Call it only for idle ports,
   // because an RMW write may still follow its read.
   function automatic void settle();
+    /*verilator no_inline_task*/
     foreach (req[p]) begin
       if (req[p].active && req[p].cas_count > 0 && request_end(
               req[p].last_cycle, req[p].last_phase, req[p].last_write, cfg.timing
@@ -134,6 +136,7 @@ module vd_bound_monitor
 
   // The same for one idle port, while other ports carry traffic
   function automatic void settle_port(int unsigned p);
+    /*verilator no_inline_task*/
     if (req[p].active && req[p].cas_count > 0 && request_end(
             req[p].last_cycle, req[p].last_phase, req[p].last_write, cfg.timing
         ) < cycle) begin
@@ -143,6 +146,7 @@ module vd_bound_monitor
 
   // Close every request still open at the end of a test
   function automatic void finish();
+    /*verilator no_inline_task*/
     foreach (req[p]) begin
       if (req[p].active && req[p].cas_count > 0) close_request(p);
       else if (req[p].active && !req[p].exempt) begin
@@ -168,6 +172,7 @@ module vd_bound_monitor
   endfunction
 
   function automatic void close_request(int unsigned p);
+    /*verilator no_inline_task*/
     req_type_e       kind;
     bound_class_e    cls;
     longint unsigned done;
@@ -225,6 +230,7 @@ module vd_bound_monitor
 
   function automatic void on_cas(longint unsigned at, int unsigned phase, rank_t rank,
                                  logic [3:0] bank, bit write);
+    /*verilator no_inline_task*/
     int owner;
 
     if (log_cas) cas_log.push_back('{at, phase, rank, bank, write});
@@ -308,6 +314,7 @@ module vd_bound_monitor
 
   function automatic void decode(longint unsigned at, int unsigned phase, int unsigned rank,
                                  dfi_cmd_t cmd);
+    /*verilator no_inline_task*/
     logic [3:0] bank;
     bank = {cmd.bg, cmd.bank};
     if (!cmd.act_n) begin

@@ -103,6 +103,7 @@ module vd_maint_monitor
   int unsigned     count                                                  [NumRanks] [NumKinds];
 
   function automatic void fail(string msg);
+    /*verilator no_inline_task*/
     errors++;
     if (errors <= MaxReport) $error("maint monitor: cycle %0d: %s", cycle, msg);
   endfunction
@@ -204,6 +205,7 @@ module vd_maint_monitor
   endfunction
 
   function automatic int unsigned commands(int unsigned rank, cmd_e kind);
+    /*verilator no_inline_task*/
     return count[rank][int'(kind)];
   endfunction
 
@@ -215,6 +217,7 @@ module vd_maint_monitor
 
   // DFI cycle of the first command of a kind after a cycle, or -1
   function automatic longint first_after(int unsigned rank, cmd_e kind, longint after);
+    /*verilator no_inline_task*/
     int i;
     i = lower_index(rank, int'(kind), after + 1);
     if (i >= events[rank][int'(kind)].size()) return -1;
@@ -293,6 +296,7 @@ module vd_maint_monitor
   // Rules of single commands
   // ===========================================================================
   function automatic void check_command(int rank, cmd_e kind, longint unsigned nck);
+    /*verilator no_inline_task*/
     cfg_t alt;
     bit   soft_rank;
     alt       = other_cfg();
@@ -361,6 +365,7 @@ module vd_maint_monitor
   // Update grants and DFI low power, every cycle
   // ===========================================================================
   function automatic void check_grants(bit command_now, bit had_before, longint unsigned previous);
+    /*verilator no_inline_task*/
     logic [2:0] high;
     high = {dfi_i.phymstr_ack, dfi_i.phyupd_ack, dfi_i.ctrlupd_req};
     if ($countones(high) > 1) fail($sformatf("%0d update grants high together", $countones(high)));
@@ -468,6 +473,7 @@ module vd_maint_monitor
   endfunction
 
   function automatic void check_low_power(bit command_now);
+    /*verilator no_inline_task*/
     bit all_low;
     all_low = 1'b1;
     for (int r = 0; r < NumRanks; r++) if (cke_q[r]) all_low = 1'b0;
@@ -643,6 +649,7 @@ module vd_maint_monitor
   // Violations of the frame rules with window 0 of frame 0 at origin. Only
   // windows that begin after from and end before upto are checked.
   function automatic int frame_violations(longint origin, longint from, longint upto, bit verbose);
+    /*verilator no_inline_task*/
     int     bad;
     longint window;
     longint frame;
@@ -1052,6 +1059,7 @@ module vd_maint_monitor
 
   // Close the run: fail when no origin fits every frame rule
   function automatic void finish(longint upto);
+    /*verilator no_inline_task*/
     longint lo;
     longint hi;
     int     best;

@@ -166,6 +166,7 @@ package vd_ref_pkg;
 
   // Enabled hard ports on a rank
   function automatic int unsigned rank_requestors(cfg_t cfg, int unsigned rank);
+    /*verilator no_inline_task*/
     int unsigned count;
     count = 0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -892,6 +893,7 @@ package vd_ref_pkg;
 
   // The commit takes the base as written, without rounding
   function automatic bit windows_overlap(port_cfg_t a, port_cfg_t b);
+    /*verilator no_inline_task*/
     longint unsigned a_lo;
     longint unsigned a_hi;
     longint unsigned b_lo;
@@ -916,6 +918,7 @@ package vd_ref_pkg;
 
   // Code a commit of this shadow configuration returns
   function automatic commit_code_e expected_commit(cfg_t cfg);
+    /*verilator no_inline_task*/
     bit overlap;
     bit groups;
     bit roles;
@@ -1086,6 +1089,7 @@ package vd_ref_pkg;
   // Ranks that can issue commands: all four once refresh or power-down can
   // reach every rank, otherwise those with at least one enabled port
   function automatic int unsigned competing_ranks(cfg_t cfg);
+    /*verilator no_inline_task*/
     logic [NumRanks-1:0] used;
     if (cfg.refresh.ref_en || cfg.pwr.pd_en != '0) return NumRanks;
     used = '0;
@@ -1105,6 +1109,7 @@ package vd_ref_pkg;
   endfunction
 
   function automatic bound_terms_t bound_terms(cfg_t cfg, int unsigned rank);
+    /*verilator no_inline_task*/
     bound_terms_t b;
     timing_t      t;
     int           rd_return;
@@ -1184,6 +1189,7 @@ package vd_ref_pkg;
 
   // Refresh slot length T_slot(r)
   function automatic int refresh_slot_len(cfg_t cfg, int unsigned rank);
+    /*verilator no_inline_task*/
     timing_t t;
     int      nck;
     int      slot;

@@ -50,6 +50,7 @@ module vd_apb_bfm (
   // ===========================================================================
   task automatic transfer(input logic write, input logic [15:0] addr, input logic [31:0] data,
                           input logic [3:0] strb, output logic [31:0] rdata, output logic err);
+    /*verilator no_inline_task*/
     while (busy) @(posedge pclk_i);
     busy      = 1'b1;
     req_write = write;

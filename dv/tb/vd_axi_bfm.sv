@@ -62,6 +62,7 @@ module vd_axi_bfm
   function automatic strb_t lane_mask(input addr_t addr, input logic [7:0] len,
                                       input logic [2:0] size, input burst_e burst,
                                       input int unsigned beat);
+    /*verilator no_inline_task*/
     longint unsigned bytes = 64'd1 << size;
     longint unsigned aligned = (longint'(addr) / bytes) * bytes;
     longint unsigned beat_addr = aligned + longint'(beat) * bytes;
@@ -84,6 +85,7 @@ module vd_axi_bfm
 
   function automatic void check_burst(input string kind, input addr_t addr, input logic [7:0] len,
                                       input logic [2:0] size, input burst_e burst);
+    /*verilator no_inline_task*/
     longint unsigned bytes = 64'd1 << size;
     if (bytes > AxiStrbWidth) $error("%m: %s size %0d wider than the bus", kind, size);
     if (burst == BurstWrap) begin
@@ -107,6 +109,7 @@ module vd_axi_bfm
                             input logic [2:0] size, input burst_e burst, input data_t data[$],
                             input strb_t strb[$], input logic [3:0] qos = 4'd0,
                             input logic lock = 1'b0);
+    /*verilator no_inline_task*/
     int unsigned beats = int'(len) + 1;
     check_burst("write", addr, len, size, burst);
     if (data.size() != beats || strb.size() != beats) begin
@@ -131,6 +134,7 @@ module vd_axi_bfm
   task automatic post_read(input id_t id, input addr_t addr, input logic [7:0] len,
                            input logic [2:0] size, input burst_e burst,
                            input logic [3:0] qos = 4'd0, input logic lock = 1'b0);
+    /*verilator no_inline_task*/
     check_burst("read", addr, len, size, burst);
     while (ar_queue.size() >= QueueDepth) @(posedge clk_i);
     ar_queue.push_back('{id: id, addr: addr, len: len, size: size, burst: burst, lock: lock,
@@ -139,6 +143,7 @@ module vd_axi_bfm
   endtask
 
   task automatic wait_done(input int unsigned max_cycles);
+    /*verilator no_inline_task*/
     int unsigned cycles = 0;
     while ((writes_done != writes_posted || reads_done != reads_posted) && cycles < max_cycles) begin
       @(posedge clk_i);

@@ -88,6 +88,7 @@ module vd_ddr4_model
   // ===========================================================================
   function automatic void flag(input longint nck, input string command_name, input string rule,
                                input string detail);
+    /*verilator no_inline_task*/
     violations++;
     if (expect_violation) begin
       violation_log.push_back(rule);
@@ -101,6 +102,7 @@ module vd_ddr4_model
   function automatic void check_gap(input longint nck, input cmd_e cmd, input string rule,
                                     input string since_name, input longint since,
                                     input longint need);
+    /*verilator no_inline_task*/
     if (nck - since < need) begin
       flag(nck, cmd.name(), rule, $sformatf(
            "needs %0d nCK after %s, got %0d", need, since_name, nck - since));
@@ -248,6 +250,7 @@ module vd_ddr4_model
 
   // Constraints that hold for every command with chip select low
   function automatic void check_common(input longint nck, input cmd_e cmd);
+    /*verilator no_inline_task*/
     check_gap(nck, cmd, "tRFC", "REF", last_ref, longint'(timing.rfc));
     check_gap(nck, cmd, "tXP", "power-down exit", last_pdx, longint'(timing.xp));
     if (cmd != CmdRd)
@@ -260,6 +263,7 @@ module vd_ddr4_model
 
   // REF, MRS, ZQ and self-refresh entry need every bank precharged
   function automatic void check_all_idle(input longint nck, input cmd_e cmd);
+    /*verilator no_inline_task*/
     longint latest_pre = Never;
     for (int b = 0; b < NumBanks; b++) begin
       if (bank_open[b]) begin
@@ -272,6 +276,7 @@ module vd_ddr4_model
   endfunction
 
   function automatic void check_precharge(input longint nck, input cmd_e cmd, input int bank);
+    /*verilator no_inline_task*/
     check_gap(nck, cmd, "tRAS", "ACT", last_act[bank], longint'(timing.ras));
     check_gap(nck, cmd, "tRTP", "RD", last_rd[bank], longint'(timing.rtp));
     check_gap(nck, cmd, "tWR", "write data end", last_wr_end[bank], longint'(timing.wr));
@@ -283,6 +288,7 @@ module vd_ddr4_model
   // CKE edges
   // ===========================================================================
   function automatic void cke_fall(input longint nck, input cmd_e cmd);
+    /*verilator no_inline_task*/
     if (in_reset || !cke) begin
       cke = 1'b0;
       return;
@@ -302,6 +308,7 @@ module vd_ddr4_model
   endfunction
 
   function automatic void cke_rise(input longint nck);
+    /*verilator no_inline_task*/
     if (in_reset) begin
       flag(nck, "CKE", "CKE", "CKE high while RESET_n is low");
       cke = 1'b1;
@@ -327,6 +334,7 @@ module vd_ddr4_model
   function automatic void command(input longint nck, input cmd_e cmd, input bg_t bg, input ba_t ba,
                                   input logic [vd_dfi_pkg::DfiAddrWidth-1:0] address,
                                   output line_t read_line);
+    /*verilator no_inline_task*/
     bank_t bank = {bg, ba};
     read_line = 'x;
 

@@ -76,6 +76,7 @@ package vd_test_cfg_pkg;
   // ===========================================================================
 
   function automatic logic [31:0] timing_reg(timing_t t, int unsigned k);
+    /*verilator no_inline_task*/
     logic [31:0] values[NumTimingRegs];
     values = '{
         t.cl,
@@ -118,6 +119,7 @@ package vd_test_cfg_pkg;
 
   // Every configuration register written from a configuration
   function automatic void cfg_writes(cfg_t cfg, output reg_write_t list[$]);
+    /*verilator no_inline_task*/
     list.delete();
     list.push_back('{RegRankRole, 32'(cfg.rank_hard)});
     list.push_back('{RegSoftMap0,

@@ -23,11 +23,13 @@ end
 always @(posedge clk) now_cycle <= now_cycle + 1;
 
 function automatic void test_fail(string msg);
+  /*verilator no_inline_task*/
   test_errors++;
   $error("%s: cycle %0d: %s", test_name, now_cycle, msg);
 endfunction
 
 function automatic void test_check(bit condition, string msg);
+  /*verilator no_inline_task*/
   if (!condition) test_fail(msg);
 endfunction
 
@@ -65,24 +67,29 @@ endfunction
 
 task automatic axi_write(int unsigned port, id_t id, addr_t addr, logic [7:0] len, logic [2:0] size,
                          burst_e burst, data_t data[$], strb_t strb[$], logic lock = 1'b0);
+  /*verilator no_inline_task*/
   `VD_PORT_CALL(port, post_write(id, addr, len, size, burst, data, strb, 4'd0, lock))
 endtask
 
 task automatic axi_read(int unsigned port, id_t id, addr_t addr, logic [7:0] len, logic [2:0] size,
                         burst_e burst, logic lock = 1'b0);
+  /*verilator no_inline_task*/
   `VD_PORT_CALL(port, post_read(id, addr, len, size, burst, 4'd0, lock))
 endtask
 
 task automatic axi_wait(int unsigned port, int unsigned max_cycles);
+  /*verilator no_inline_task*/
   `VD_PORT_CALL(port, wait_done(max_cycles))
 endtask
 
 task automatic axi_knobs(int unsigned port, int unsigned valid_gap_pct,
                          int unsigned ready_stall_pct);
+  /*verilator no_inline_task*/
   `VD_PORT_CALL(port, set_knobs(valid_gap_pct, ready_stall_pct))
 endtask
 
 task automatic axi_wait_all(int unsigned max_cycles);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NumPorts; p++) axi_wait(p, max_cycles);
 endtask
 
@@ -99,6 +106,7 @@ endtask
 // cleared when partial is set
 task automatic write_random(int unsigned port, id_t id, addr_t addr, logic [7:0] len,
                             logic [2:0] size, burst_e burst, bit partial = 1'b0, logic lock = 1'b0);
+  /*verilator no_inline_task*/
   data_t data[$];
   strb_t strb[$];
   for (int unsigned n = 0; n <= len; n++) begin
@@ -121,10 +129,12 @@ endtask
 
 // One whole line, all strobes set
 task automatic write_line(int unsigned port, id_t id, addr_t addr);
+  /*verilator no_inline_task*/
   write_random(port, id, addr & ~addr_t'(LineBytes - 1), 8'd1, 3'd5, BurstIncr);
 endtask
 
 task automatic read_line(int unsigned port, id_t id, addr_t addr);
+  /*verilator no_inline_task*/
   axi_read(port, id, addr & ~addr_t'(LineBytes - 1), 8'd1, 3'd5, BurstIncr);
 endtask
 
@@ -147,6 +157,7 @@ endfunction
 // Registers
 // ===========================================================================
 task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error = 1'b0);
+  /*verilator no_inline_task*/
   logic err;
   u_apb.write(addr, data, err);
   if (err !== expect_error) begin
@@ -155,6 +166,7 @@ task automatic reg_write(logic [15:0] addr, logic [31:0] data, bit expect_error 
 endtask
 
 task automatic reg_read(logic [15:0] addr, output logic [31:0] data, input bit expect_error = 1'b0);
+  /*verilator no_inline_task*/
   logic err;
   u_apb.read(addr, data, err);
   if (err !== expect_error) begin
@@ -163,6 +175,7 @@ task automatic reg_read(logic [15:0] addr, output logic [31:0] data, input bit e
 endtask
 
 task automatic program_cfg(cfg_t cfg);
+  /*verilator no_inline_task*/
   reg_write_t list[$];
   cfg_writes(cfg, list);
   foreach (list[i]) reg_write(list[i].addr, list[i].data);
@@ -174,6 +187,7 @@ longint unsigned commit_lo;
 longint unsigned commit_hi;
 
 task automatic commit(output commit_code_e code, input int unsigned max_reads = 2000);
+  /*verilator no_inline_task*/
   logic [31:0] status;
   logic [31:0] irq_status;
   commit_lo = now_cycle;
@@ -192,6 +206,7 @@ task automatic commit(output commit_code_e code, input int unsigned max_reads = 
 endtask
 
 task automatic commit_expect(cfg_t cfg, commit_code_e want);
+  /*verilator no_inline_task*/
   commit_code_e code;
   if (want == CommitOk) u_maint.expect_cfg(cfg);
   commit(code);
@@ -206,6 +221,7 @@ task automatic commit_expect(cfg_t cfg, commit_code_e want);
 endtask
 
 task automatic skip_init();
+  /*verilator no_inline_task*/
   logic [31:0] status;
   reg_write(RegCtrl, 32'(1) << CtrlSkipInit);
   for (int unsigned i = 0; i < 200; i++) begin
@@ -221,6 +237,7 @@ endtask
 // ===========================================================================
 // APB accesses are refused until the core's release reaches the APB side
 task automatic wait_apb_ready();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   logic        err;
   for (int i = 0; i < 20; i++) begin
@@ -231,6 +248,7 @@ task automatic wait_apb_ready();
 endtask
 
 task automatic reset_both(int unsigned cycles = 20);
+  /*verilator no_inline_task*/
   @(posedge clk);
   #(0.3ns);
   rst_n   = 1'b0;
@@ -242,6 +260,7 @@ task automatic reset_both(int unsigned cycles = 20);
 endtask
 
 task automatic phy_setup(cfg_t cfg);
+  /*verilator no_inline_task*/
   u_phy.set_timing(cfg.timing);
   u_phy.set_dfi(cfg.dfi);
   u_phy.g_rank[0].u_dram.start_initialised();
@@ -252,6 +271,7 @@ endtask
 
 // Reset, program, commit and start the DRAM without the init sequence
 task automatic bring_up(cfg_t cfg);
+  /*verilator no_inline_task*/
   reset_both();
   phy_setup(cfg);
   program_cfg(cfg);
@@ -277,6 +297,7 @@ endfunction
 // Every byte whose final value the model knows must be in the DRAM at the
 // location the model decodes, with the ECC byte of the specified code
 function automatic int unsigned check_dram_image();
+  /*verilator no_inline_task*/
   line_addr_t  line;
   int unsigned lines;
   int unsigned errors;
@@ -339,6 +360,7 @@ endfunction
 // The front end measures the same latency for MAX_LAT, with a partial
 // write under its write type
 task automatic check_max_latency();
+  /*verilator no_inline_task*/
   u_bound.finish();
   for (int p = 0; p < NumPorts; p++) begin
     if (!active_cfg.port[p].enable || !active_cfg.port[p].hard) continue;
@@ -356,6 +378,7 @@ endtask
 
 // Line, hit and busy counters against the DFI command stream
 task automatic check_counters();
+  /*verilator no_inline_task*/
   logic [31:0] value;
   u_bound.finish();
   for (int p = 0; p < NumPorts; p++) begin
@@ -378,6 +401,7 @@ endtask
 // End of test
 // ===========================================================================
 function automatic int unsigned dram_violations();
+  /*verilator no_inline_task*/
   return u_phy.violations + u_phy.g_rank[0].u_dram.violations
         + u_phy.g_rank[1].u_dram.violations + u_phy.g_rank[2].u_dram.violations
         + u_phy.g_rank[3].u_dram.violations;
@@ -385,6 +409,7 @@ endfunction
 
 // The bank state the monitor decodes from the DFI must be the device's own
 function automatic int unsigned check_bank_state();
+  /*verilator no_inline_task*/
   int unsigned errors;
   errors = 0;
   for (int b = 0; b < NumBanks; b++) begin
@@ -412,6 +437,7 @@ endfunction
 
 // Let the last bursts leave the DRAM, then collect every checker
 task automatic finish_test();
+  /*verilator no_inline_task*/
   int unsigned sb_errors;
   int unsigned total;
 

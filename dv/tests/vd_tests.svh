@@ -58,6 +58,7 @@ int unsigned busy_ports;
 
 // Full lines over rows [0, rows) and columns [0, cols) of every bank of a port
 task automatic preload(int unsigned port, int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   int unsigned slots;
   slots = 1 << active_cfg.port[port].banks_log2;
   for (int unsigned r = 0; r < rows; r++) begin
@@ -68,6 +69,7 @@ task automatic preload(int unsigned port, int unsigned rows, int unsigned cols);
 endtask
 
 task automatic preload_all(int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NumPorts; p++) begin
     if (active_cfg.port[p].enable && active_cfg.port[p].hard) preload(p, rows, cols);
   end
@@ -78,6 +80,7 @@ endtask
 // of a port, from column first_col on
 task automatic random_burst(int unsigned port, bit write, int unsigned rows, int unsigned first_col,
                             int unsigned cols);
+  /*verilator no_inline_task*/
   int unsigned           slots;
   int unsigned           pick;
   burst_e                burst;
@@ -136,6 +139,7 @@ endtask
 // writes, and two keep them on separate halves, so most reads are exact
 task automatic random_traffic(int unsigned port, int unsigned count, int unsigned rows,
                               int unsigned cols);
+  /*verilator no_inline_task*/
   busy_ports++;
   for (int unsigned batch = 0; batch < 4; batch++) begin
     for (int unsigned i = 0; i < count / 4; i++) begin
@@ -154,6 +158,7 @@ endtask
 
 // Random traffic on every enabled hard port at once
 task automatic traffic_all(int unsigned count, int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NumPorts; p++) begin
     if (active_cfg.port[p].enable && active_cfg.port[p].hard) begin
       fork
@@ -174,6 +179,7 @@ endtask
 // smoke: one write and one read on port 0
 // ===========================================================================
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   cfg_t cfg;
   cfg = make_cfg("h3s1");
   start_watchdog(40000);
@@ -213,6 +219,7 @@ endtask
 // hard_random: four hard ranks, every burst kind, backpressure
 // ===========================================================================
 task automatic test_hard_random();
+  /*verilator no_inline_task*/
   cfg_t cfg;
   cfg = make_cfg("h4");
   start_watchdog(400000);
@@ -297,6 +304,7 @@ task automatic wrwr_once(int unsigned ranks, output longint unsigned total);
 endtask
 
 task automatic test_wrwr(int unsigned ranks);
+  /*verilator no_inline_task*/
   longint unsigned total[int unsigned];
   int unsigned     runs [$];
 
@@ -322,6 +330,7 @@ endtask
 // wtr_reorder: a write-to-read wait on rank 0 lets the other ranks pass
 // ===========================================================================
 task automatic test_wtr_reorder();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   int unsigned reorders;
   int unsigned rounds;
@@ -440,6 +449,7 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count, output re
 endtask
 
 task automatic test_target2(bit inphase);
+  /*verilator no_inline_task*/
   cfg_t            cfg;
   real             util;
   real             target;
@@ -468,6 +478,7 @@ endtask
 // narrow_idle: narrow writes to an open row of an idle hard rank
 // ===========================================================================
 task automatic test_narrow_idle();
+  /*verilator no_inline_task*/
   cfg_t  cfg;
   addr_t line;
 
@@ -503,6 +514,7 @@ endtask
 // rmw_ue: uncorrectable error on the read of a partial write
 // ===========================================================================
 task automatic test_rmw_ue();
+  /*verilator no_inline_task*/
   cfg_t             cfg;
   addr_t            line;
   dram_loc_t        loc;
@@ -573,6 +585,7 @@ task automatic check_decerr_log(int unsigned port, bit write, addr_t addr);
 endtask
 
 task automatic test_decerr_burst();
+  /*verilator no_inline_task*/
   cfg_t         cfg;
   addr_t        window_end;
   addr_t        no_row;
@@ -625,6 +638,7 @@ endtask
 // ecc_single_double: corrected and uncorrectable read errors
 // ===========================================================================
 task automatic test_ecc_single_double();
+  /*verilator no_inline_task*/
   cfg_t                     cfg;
   addr_t                    line;
   dram_loc_t                loc;
@@ -709,6 +723,7 @@ endtask
 // rd_sync_loss: one read late by a cycle, one dropped
 // ===========================================================================
 task automatic test_rd_sync_loss();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   logic [31:0] value;
 
@@ -749,6 +764,7 @@ endtask
 // commit_traffic: a commit in the middle of traffic
 // ===========================================================================
 task automatic test_commit_traffic();
+  /*verilator no_inline_task*/
   cfg_t         cfg;
   commit_code_e code;
 
@@ -776,6 +792,7 @@ endtask
 // commit_refused: every refusal code
 // ===========================================================================
 task automatic refuse(string what, cfg_t bad, commit_code_e want);
+  /*verilator no_inline_task*/
   commit_code_e code;
   test_check(
       expected_commit(bad) == want, $sformatf(
@@ -792,6 +809,7 @@ task automatic refuse(string what, cfg_t bad, commit_code_e want);
 endtask
 
 task automatic test_commit_refused();
+  /*verilator no_inline_task*/
   cfg_t good;
   cfg_t bad;
 
@@ -883,6 +901,7 @@ endtask
 // reset_core and reset_apb: each reset alone in mid-traffic
 // ===========================================================================
 task automatic test_reset_core();
+  /*verilator no_inline_task*/
   cfg_t               cfg;
   logic        [31:0] value;
   logic               err;
@@ -950,6 +969,7 @@ task automatic test_reset_core();
 endtask
 
 task automatic test_reset_apb();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   logic [31:0] value;
   logic        err;
@@ -990,6 +1010,7 @@ endtask
 // random_timing: timing sets drawn inside the scheduler relations
 // ===========================================================================
 task automatic test_random_timing();
+  /*verilator no_inline_task*/
   cfg_t cfg;
 
   cfg        = make_cfg("h4");
