@@ -9,21 +9,21 @@ The controller is one core clock domain at 400 MHz with a small APB domain for
 the register port. Eight AXI ports cut bursts into 64-byte lines and buffer
 their data. Each line is decoded by its port's address map and handed to the
 hard front end, which keeps one request per hard port and turns it into PRE,
-ACT and CAS commands. The arbiter decides one CAS and one other command per
+ACT and CAS commands, or to the soft scheduler, whose pool serves the soft
+ranks. The arbiter decides one CAS and one other command per
 cycle, and the DFI block places both on their DRAM clock phases. The data path
 fetches write lines from the port buffers, encodes ECC and merges partial
 writes, and returns decoded read lines to the port buffers. Refresh, the DFI
 update slot, power management and the init player reach the DRAM through
-maintenance requests to the arbiter. The externally visible behaviour is
+maintenance requests to the arbiter, and the patrol scrubber runs inside each
+rank's refresh slot. The externally visible behaviour is
 specified in the interface specification. This document describes how it is
 built.
 
 2 Units
 =======
 
-The units and their storage are listed below. vd_soft, marked later, is not
-in this release, and its candidate ports into the arbiter are tied idle in
-vd_ddrc.
+The units and their storage are listed below.
 
 .. list-table:: Units
    :header-rows: 1
@@ -73,7 +73,7 @@ vd_ddrc.
        interrupt
      - Registers, init table RAM
    * - vd_soft
-     - later
+     - 1
      - Soft scheduler, candidates per soft rank
      - 32-entry pool
    * - vd_ref
@@ -104,8 +104,11 @@ passes the decoded request on or returns a rejection one cycle later, which the
 port completes with DECERR. A skid register behind its output lets it take one
 line per cycle while the back end holds the output, and its ready depends on
 the skid alone. A disabled port runs as usual and its map rejects every line,
-so each transfer still gets a response. Hard requests go to vd_hcmd. In this
-release soft requests stall at the map output, because vd_soft is not present.
+so each transfer still gets a response. Hard requests go to vd_hcmd and soft
+requests to vd_soft, which takes one line per cycle into its 32-entry pool,
+picked round-robin among the soft ports. The pool is shared by every soft
+rank. Each soft rank offers its two best candidates per cycle, as a hard
+rank's level 3 does, and an entry leaves the pool when its CAS issues.
 
 vd_hcmd accepts a port's line when the port has no command left in the back end,
 pulses the start trace, and looks up the open row of the target bank in the
@@ -141,7 +144,7 @@ The decision loop closes in one cycle, so it holds only a select, a compare,
 the arbitration and a select. The stages are:
 
 1. Every candidate source (each hard rank's level 3 CAS queue and PRE/ACT
-   scan, and later each soft rank) registers its best two candidates one cycle
+   scan, and each soft rank) registers its best two candidates one cycle
    ahead.
 2. For each registered candidate vd_timing precomputes its legal phases and
    data start under every possible previous decision (no command, or the
@@ -229,7 +232,7 @@ listed below, with D the DFI cycle of the last data phase of the read.
 The first read after reset or after a recovery runs alone and sets the PHY
 latency that every later read must meet exactly, so a missing, late or extra
 phase is caught before any line moves on. RMW entries 0 to 7 belong to the
-hard ports and entries 8 to 15 will be shared by soft requests. An RMW read
+hard ports and entries 8 to 15 are shared by soft requests. An RMW read
 with an uncorrectable or lost line reports rmw_done with its uncorrectable
 bit set, together with the withdrawal of its write on wr_cpl_o[1].
 
@@ -329,9 +332,10 @@ DDR4-3200 timing set.
    * - Read return
      - One line per cycle into one read buffer
    * - Hard requestor rate
-     - One open read per 12 cycles and one open write per 11 cycles, since
-       the next request waits for the data end. Eight requestors reach at
-       most 0.70 lines per cycle when alternating reads and writes.
+     - One read per 9 cycles and one write per 6.5 cycles (O_rd = 36 and
+       O_wr = 26 nCK after the previous CAS), because the next line is taken
+       once the previous CAS is decided. Eight requestors alternating reads
+       and writes offer about 1.03 lines per cycle.
    * - Backlogged bursts, four ranks
      - One burst every 4 + tRTR nCK at best, 0.67 lines per cycle, against
        the target of 0.633
