@@ -290,10 +290,19 @@ a slot, because the arbiter decides from the request of the previous cycle.
 vd_ref_upd counts a drain time before its first grant and after every
 acknowledged command, and registers the PHY's update and PHY master inputs.
 
+The patrol scrubber, vd_dp_scrub, is started by vd_ref_slot once the slot's
+PREA is decided and works while the rank is held. It offers its own ACT, read,
+rewrite and PRE through the rank's soft candidate inputs, which vd_ddrc
+switches to it while its mode bit is set, and vd_arb issues them with source
+SrcScrub past the hold. The corrected line waits in a register of the
+scrubber, so it never takes an RMW entry, and vd_ref_slot decides the REF only
+after the scrubber drops its busy bit.
+
 vd_pwr_rank keeps the power state of its rank from the acknowledged
 commands, whoever asked for them, and marks whether it entered the state
 itself. Pending work is the OR of the rank's hard ports (a line at the map
-output or a request in vd_hcmd), registered together with the decided
+output or a request in vd_hcmd) and of the soft lines of the rank (a line at
+a soft port's map output or an entry in the pool), registered together with the decided
 commands, so an entry can meet a request that arrives in the same cycle and
 the exit term of the bound covers it. A rank in its own self-refresh
 acknowledges the refresh and update slot requests for PREA, REF, ZQCS, SRE
