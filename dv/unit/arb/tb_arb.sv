@@ -32,6 +32,7 @@ module tb_arb;
   cand_t      [NumRanks-1:0][1:0] soft_pa;
   maint_req_t [NumRanks-1:0]      maint;
   logic       [NumRanks-1:0]      hold;
+  logic       [NumRanks-1:0]      scrub;
   logic       [NumRanks-1:0]      maint_ack;
   logic                           rd_block;
   issue_t                         cas_issue;
@@ -46,7 +47,7 @@ module tb_arb;
       .soft_pa_i  (soft_pa),
       .maint_i    (maint),
       .hold_i     (hold),
-      .scrub_i    ('0),
+      .scrub_i    (scrub),
       .maint_ack_o(maint_ack),
       .rd_block_i (rd_block),
       .cas_issue_o(cas_issue),
@@ -109,6 +110,13 @@ module tb_arb;
 
   ddr4_rules   rules;
   phase_t      ph;
+  // Rank 3 stays hard and held, and the soft source model stands in for the
+  // patrol scrubber
+  bit          scrub_mode;
+  src_e        soft_src;
+
+  assign soft_src = scrub_mode ? SrcScrub : SrcSoft;
+  assign scrub    = (ph.soft_on && scrub_mode) ? NumRanks'(1) << SoftRank : '0;
   longint      cycle;
   int          errors;
   bit          running;
@@ -294,8 +302,9 @@ module tb_arb;
     c.ba       = ba_t'(q.bank % NumBankGroups);
     c.row      = row_t'(q.row);
     c.col      = lcol_t'(q.col);
-    c.tag.port = port_t'(6 + q.slot % 2);
-    c.tag.slot = slot_t'(q.slot);
+    c.tag.port  = port_t'(6 + q.slot % 2);
+    c.tag.slot  = slot_t'(q.slot);
+    c.tag.scrub = scrub_mode;
     return c;
   endfunction
 
@@ -310,7 +319,10 @@ module tb_arb;
       return;
     end
 
-    if (cas_issue.valid && cas_issue.src == SrcSoft) begin
+    if (cas_issue.valid && cas_issue.rank == SoftRank && cas_issue.tag.scrub != scrub_mode) begin
+      fail("CAS of rank 3 with the wrong scrub mark");
+    end
+    if (cas_issue.valid && cas_issue.src == soft_src) begin
       int hit = -1;
       foreach (soft_pool[i]) begin
         if (hit < 0 && soft_pool[i].slot == int'(cas_issue.tag.slot)) hit = i;
@@ -329,7 +341,7 @@ module tb_arb;
         soft_last_cas = cycle;
       end
     end
-    if (pa_issue.valid && pa_issue.src == SrcSoft) begin
+    if (pa_issue.valid && pa_issue.src == soft_src) begin
       open_row[SoftRank][{
         pa_issue.bg, pa_issue.ba
       }] = (pa_issue.cmd == CmdAct) ? int'(pa_issue.row) : -1;
@@ -435,7 +447,7 @@ module tb_arb;
       int head;
       longint start = 4 * cycle + cas_issue.phase +
                       ((cas_issue.cmd == CmdRd) ? timing.cl : timing.cwl);
-      if (cas_issue.src != SrcHard && !(ph.soft_on && cas_issue.src == SrcSoft)) begin
+      if (cas_issue.src != SrcHard && !(ph.soft_on && cas_issue.src == soft_src)) begin
         fail("CAS from an unexpected source");
       end
       head = (cas_issue.src == SrcHard) ? fcfs_head(r, cycle) : p;
@@ -655,7 +667,7 @@ module tb_arb;
         end
       end
       maint[r] <= m;
-      hold[r]  <= (maint_state[r] >= 2);
+      hold[r]  <= (maint_state[r] >= 2) || (ph.soft_on && scrub_mode && r == SoftRank);
     end
   endtask
 
@@ -739,11 +751,11 @@ module tb_arb;
   function automatic cfg_t make_cfg(timing_t t);
     cfg_t c;
     c           = '0;
-    c.rank_hard = ph.soft_on ? 4'b0111 : 4'b1111;
+    c.rank_hard = (ph.soft_on && !scrub_mode) ? 4'b0111 : 4'b1111;
     c.timing    = t;
     for (int p = 0; p < NumPorts; p++) begin
       c.port[p].enable = 1'b1;
-      c.port[p].hard   = !(ph.soft_on && rank_of(p) == SoftRank);
+      c.port[p].hard   = !(ph.soft_on && !scrub_mode && rank_of(p) == SoftRank);
       c.port[p].rank   = rank_t'(rank_of(p));
     end
     return c;
@@ -920,10 +932,11 @@ module tb_arb;
     if (maint_done == 0) fail("no maintenance sequence completed");
     if (rd_blocks == 0) fail("reads were never blocked");
 
-    // Soft rank beside three hard ranks, then with maintenance
-    for (int m = 0; m < 2; m++) begin
+    // Soft rank beside three hard ranks, then with maintenance, then the same
+    // source as scrubber of held hard rank 3
+    for (int m = 0; m < 3; m++) begin
       p = '{
-          name: m ? "soft-maintenance" : "soft",
+          name: (m == 2) ? "scrub" : (m == 1) ? "soft-maintenance" : "soft",
           cycles: 6000,
           traffic: TrafficRandom,
           release_mode: ReleaseHcmd,
@@ -931,11 +944,13 @@ module tb_arb;
           write_pct: 40,
           think_max: 4,
           in_phase: 0,
-          maint_on: m[0],
+          maint_on: (m == 1),
           gap_check: 0,
           soft_on: 1
       };
+      scrub_mode = (m == 2);
       run_phase(p, set_random, util);
+      scrub_mode = 1'b0;
       if (soft_served < 500) fail("soft rank served too few requests");
       if (soft_b2b == 0) fail("no back-to-back CAS from the soft rank");
     end
