@@ -25,7 +25,9 @@ The table lists the tests that fail on the current design.
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
        specification keeps power-down out of the slot. The power unit
-       decides its entry from the hold of the previous cycle.
+       decides its entry from the hold of the previous cycle. The test
+       passes since hard ports take their next line right after the last
+       CAS, which moved its traffic, but the power unit is unchanged.
 
 1.2 Missed targets
 ------------------
