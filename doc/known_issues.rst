@@ -21,6 +21,13 @@ The table lists the tests that fail on the current design.
 
    * - Test
      - Reason
+   * - ``pd_slot`` seed 1, full build
+     - A PDE is decided in the first cycle of a hard rank's refresh slot
+       (rank 2, cycle 3768) and undone by a PDX two cycles later. The
+       specification keeps power-down out of the slot. The power unit
+       decides its entry from the hold of the previous cycle. The test
+       passes since hard ports take their next line right after the last
+       CAS, which moved its traffic, but the power unit is unchanged.
 
 1.2 Missed targets
 ------------------
@@ -77,6 +84,9 @@ The table lists the parts of the specification that this release lacks.
      - Built with its own bench (``unit_soft``, in CI) but not connected in
        vd_ddrc. A line from a soft port is never accepted, so traffic to a
        soft port stalls.
+   * - Patrol scrubber
+     - Not built. The refresh slot is sized for no scrub lines and the
+       ScrubFit commit check is absent.
    * - Coverage and formal in CI
      - Not yet in CI, because the soft scheduler does not run at the top
        level. The SymbiYosys setup in ``formal/`` was run by hand: command
@@ -97,9 +107,27 @@ The table lists faults found by reading the design that no test shows yet.
 
    * - Item
      - Reason
+   * - Refresh slot longer than its window
+     - A timing set whose refresh slot exceeds W = tREFI / 32 is not refused
+       at commit. vd_ref clips the slot and a REF or ZQCS can be lost; only
+       a simulation assertion catches it.
+   * - Update slot during DFI low power
+     - The update slot does not wait for the DFI low-power exit. Firmware
+       must keep LP_WAKEUP_CYCLES below 14 when LP_EN and UPD_SLOT are both
+       set.
    * - Soft refresh credit in self-refresh
      - The soft-rank refresh credit drifts towards -8 while the rank is in
        self-refresh. Harmless while the soft scheduler is not connected.
+   * - Rank without a CKE entry in the init table
+     - Refresh and commit requests reach a rank whose CKE the table never
+       raised, and a commit then hangs. The specification requires a CKE
+       entry for every rank.
+   * - Self-refresh entry REF of a soft rank
+     - The REF that precedes SRE is not placed in the rank's refresh window,
+       so it can fall within tRFC of another rank's slot REF (359 nCK apart
+       in ``self_refresh`` seed 1, tRFC 560). The requirement says no two
+       ranks refresh together. The maintenance monitor counts these overlaps
+       instead of failing.
    * - Complete-bound table for writes
      - Section 12.6 of the specification lists open and close writes without
        the self-refresh PHY-master term X_sr (883 and 918 cycles), while its
@@ -114,13 +142,6 @@ The table lists faults found by reading the design that no test shows yet.
      - The 4 KB crossing warning measures an unaligned INCR burst from its
        unaligned start address and can warn on a legal burst. It is a
        warning only and changes no check.
-   * - Scrub line in the refresh slot
-     - Section 14.8 of the specification and vd_ref size a scrub line with
-       the earlier per-line term (558 nCK at DDR4-3200), which takes the
-       read-to-rewrite time as CL + 3. Section 15.2 derives T_line from the
-       scrubber as built, with the read return time T_rmw (612 nCK). Under
-       the worst level 2 wait a slot with a rewrite can then end up to
-       54 nCK per line after its stop point allows.
    * - Latency bound
      - The bound is safe but large (134 cycles for an open read without
        maintenance, 1002 with refresh and the update slot, ``make bound``).
@@ -143,18 +164,17 @@ and are not waived.
      - The self-refresh idle counter never counts. No test enters
        self-refresh through SR_IDLE.
    * - M02 (vd_csr_commit)
-     - The overlap check scans fewer port pairs, yet every refusal of
-       ``commit_refused`` still gets its code and its timing to the cycle.
-       Its cases place an overlap on each of the 28 port pairs (equal
-       windows, nested windows, and the pair alone), on every pair of ports
-       of one rank with up to four ports, and on every entry pair of 8- and
-       16-entry bank tables. An equivalence check of the mutated unit
-       against the original finds the refusal code logic changed, so the
-       configuration that reaches the difference is still to be found.
+     - The overlap check scans fewer port pairs. The refusal cases of
+       ``commit_refused`` and ``unit_csr`` place their overlaps on pairs the
+       reduced scan still reaches.
    * - M08 (vd_axi_port)
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
        finish within its 15-minute limit.
+   * - M12 (vd_ref_upd)
+     - The controller-update timeout never counts. The PHY models always
+       acknowledge a controller update, so the timeout path is not
+       exercised.
    * - M29 (vd_arb)
      - The rank in turn no longer issues on its own turn when it can issue
        but not follow within tRTR. Other ranks then fill the bus and every
