@@ -20,6 +20,7 @@ module tb_soft;
   localparam int unsigned DrainLimit = 20000;
   localparam int unsigned EntryWatchdog = 12000;
   localparam int unsigned MaxErrors = 20;
+  localparam int unsigned DirectedLimit = 2000;
   localparam real StreamTarget = 0.70;
   // Regression floors of the stream measurement, well under what each build
   // reaches. FCFS order is not meant to meet the target.
@@ -28,7 +29,8 @@ module tb_soft;
 
   typedef enum int {
     PhaseRandom,
-    PhaseStream
+    PhaseStream,
+    PhaseDirected
   } phase_e;
 
   // Step of a line in flight
@@ -114,7 +116,11 @@ module tb_soft;
   logic       [NumRanks-1:0] cke_wanted;
   logic                      cke_raise = 1'b0;
 
-  assign no_hard = '0;
+  logic       [NumRanks-1:0] arb_hold;
+  bit                        soft_stall;
+
+  assign no_hard  = '0;
+  assign arb_hold = soft_stall ? 4'b1000 : 4'b0000;
 
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
@@ -132,7 +138,7 @@ module tb_soft;
       .soft_cas_i (soft_cas),
       .soft_pa_i  (soft_pa),
       .maint_i    (maint),
-      .hold_i     ('0),
+      .hold_i     (arb_hold),
       .scrub_i    ('0),
       .maint_ack_o(maint_ack),
       .rd_block_i (1'b0),
@@ -152,6 +158,7 @@ module tb_soft;
   int unsigned errors;
   phase_e      phase;
   bit          traffic_on;
+  dram_req_t   script                            [       $];
 
   // settings of the current phase
   bit          soft_port                         [NumPorts];
@@ -474,6 +481,10 @@ module tb_soft;
           req_valid[p] = 1'b0;
           taken[p]     = 1'b0;
         end
+        if (!req_valid[p] && script.size() > 0 && script[0].port == port_t'(p)) begin
+          req[p]       = script.pop_front();
+          req_valid[p] = 1'b1;
+        end
         if (!req_valid[p] && soft_port[p] && traffic_on && pick(99) < req_rate) begin
           if (make_line(p, r)) begin
             req[p]       = r;
@@ -483,7 +494,7 @@ module tb_soft;
       end
 
       // commands of this cycle
-      if (!use_arb) stub_decide();
+      if (!use_arb && !soft_stall) stub_decide();
       else begin
         stub_cas = '0;
         stub_pa  = '0;
@@ -937,6 +948,101 @@ module tb_soft;
   endtask
 
   // ===========================================================================
+  // Directed hold and drain cases
+  // ===========================================================================
+  // Lines of soft rank 3 of map h3s1 in bank b, row 5, column b, from port 6
+  // in script order. The port frees its slots only after the line retires.
+  function automatic dram_req_t script_line(input bit write, input bit partial,
+                                            input int unsigned b);
+    dram_req_t r;
+    int        free[$];
+    r = '0;
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[6][write][s]) free.push_back(s);
+    r.write = write;
+    r.partial = partial;
+    r.port = port_t'(6);
+    r.slot = slot_t'(free[0]);
+    r.rank = 2'd3;
+    {r.bg, r.ba} = bank_t'(b);
+    r.row = row_t'(5);
+    r.col = lcol_t'(b);
+    slot_busy[6][write][r.slot] = 1'b1;
+    return r;
+  endfunction
+
+  task automatic directed_phase(input bit drain_case, input bit partial, input bit arbiter);
+    int unsigned lines;
+    int unsigned waited;
+    string       name;
+
+    name = $sformatf("%s case%s%s", drain_case ? "drain" : "hold", partial ? ", partial writes" : "",
+                     arbiter ? ", arbiter" : "");
+
+    phase = PhaseDirected;
+    cfg = '0;
+    cfg.rank_hard = MapRankHard;
+    cfg.port = MapPorts;
+    cfg.timing = TimingSet;
+    cfg.dfi = TimingDfi;
+    cfg.sched = '{age_cap: 8'd64, wr_high: 5'd14, wr_low: 5'd6, qos_age: 8'd0};
+    soft_ranks.delete();
+    soft_ranks.push_back(2'd3);
+    for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
+    cas_rate   = 100;
+    pa_rate    = 100;
+    noise_rate = 0;
+    prea_rate  = 0;
+    use_arb    = arbiter;
+    restart();
+    if (arbiter) begin
+      cke_raise = 1'b1;
+      @(negedge clk);
+      cke_raise = 1'b0;
+      repeat (8) @(posedge clk);
+    end
+
+    // Write then read of one line, nothing else on the rank
+    if (!drain_case) begin
+      script.push_back(script_line(1'b1, partial, 0));
+      script.push_back(script_line(1'b0, 1'b0, 0));
+      lines = 2;
+    end
+
+    // Reads of seven lines, writes of the same lines and seven free writes,
+    // all taken while the rank is stalled
+    if (drain_case) begin
+      soft_stall = 1'b1;
+      for (int b = 0; b < 7; b++) script.push_back(script_line(1'b0, 1'b0, b));
+      for (int b = 0; b < 7; b++) script.push_back(script_line(1'b1, partial && b < 4, b));
+      for (int b = 7; b < 14; b++) script.push_back(script_line(1'b1, partial && b >= 11, b));
+      lines = 21;
+      waited = 0;
+      while (n_lines < lines && waited < DirectedLimit) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (8) @(posedge clk);
+      @(negedge clk);
+      soft_stall = 1'b0;
+    end
+
+    waited = 0;
+    while ((script.size() > 0 || inflight.size() > 0) && waited < DirectedLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (script.size() > 0 || inflight.size() > 0) begin
+      fail($sformatf("%s: %0d of %0d lines still in flight after %0d cycles", name,
+                     inflight.size() + script.size(), lines, DirectedLimit));
+    end else begin
+      $display("tb_soft: %s, %0d lines done in %0d cycles", name, lines, waited);
+    end
+    script.delete();
+    soft_stall = 1'b0;
+    drain();
+  endtask
+
+  // ===========================================================================
   // Test sequence
   // ===========================================================================
   initial begin
@@ -949,6 +1055,13 @@ module tb_soft;
     next_seq = 0;
     req      = '0;
     use_arb  = 1'b0;
+    soft_stall = 1'b0;
+
+    for (int k = 0; k < 8; k++) begin
+      n_lines = 0;
+      directed_phase(k[2], k[1], k[0]);
+    end
+    n_lines = 0;
 
     random_phase();
     $display("tb_soft: random phase %0d lines, %0d partial, %0d withdrawn, %0d on a busy line",
