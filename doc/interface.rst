@@ -696,7 +696,13 @@ entries and two lines: insertion with the dependency vector, two candidates
 registered from the pool as it stood at the start of the cycle, one CAS per
 cycle, the RMW read, its data and the write. An age matrix kept apart from the
 dependency vectors checks that no CAS overtakes an older access to its line and
-that no access enters another entry's RMW. It covers 30,487 states.
+that no access enters another entry's RMW. The pool model also holds one
+rank's write drain (WR_HIGH 2, WR_LOW 0), its read and write holds, the pass
+count (age after 2 passes) and the age block, and checks that a non-empty pool
+always has a line it can offer or an RMW read on its way back. It covers
+129,675 states. When a line behind an older access to its line is counted as
+waiting, the model finds the write hold deadlock of section 16.3 within 34
+states.
 
 Neither model found an error in the rules as stated. Two rules came out of
 writing them and are part of the specification: a candidate whose entry issued
@@ -2589,8 +2595,16 @@ when the pool holds WR_HIGH or more writes of the rank and ends when it holds
 WR_LOW or fewer, where a partial write counts as a write from its arrival to
 its write. Outside a drain the writes of the rank are held while one of its
 reads waits, and during a drain its reads are held while one of its writes
-waits. Aged lines and the write of a partial write whose old line is stored
-are never held. WR_LOW must be below WR_HIGH. With WR_HIGH 0 nothing is held.
+waits. The RMW read of a partial write is held as a write. Aged lines and the
+write of a partial write whose old line is stored are never held. WR_LOW must
+be below WR_HIGH. With WR_HIGH 0 nothing is held.
+
+A line waits, for these rules, only while it still needs its first CAS and
+no older access to its line is in the pool. A line behind an older access to
+its line cannot take its CAS if not held, so it never holds the other
+direction. Without this rule a write followed by a read of the same line
+would hold the write for the read, which waits for the write, and neither
+would ever issue.
 
 16.4 BUILD=min
 --------------

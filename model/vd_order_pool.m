@@ -10,15 +10,24 @@
 -- stood at the start of the cycle. The scheduler's choice of candidates is
 -- left free; only eligibility is fixed. An age matrix, kept apart from the
 -- dependency vectors, checks the order.
+--
+-- Eligibility covers one rank with its write drain, the read and write holds,
+-- the pass count and the age block. The design registers the holds a cycle
+-- late; here they follow the pool at the start of the cycle, which changes
+-- no stable state and so no deadlock.
 
 const
   PoolDepth : 3;
   NumLines  : 2;
+  AgeLimit  : 2;
+  WrHigh    : 2;
+  WrLow     : 0;
 
 type
   entry_t : 0..PoolDepth-1;
   slot_t  : 0..PoolDepth;          -- PoolDepth: no candidate
   line_t  : 0..NumLines-1;
+  pass_t  : 0..AgeLimit;
   kind_t  : enum { KindRead, KindWrite, KindPartial };
   stage_t : enum { StageWait, StageRmwRead, StageRmwStored };
   ins_t   : enum { InsNone, InsRead, InsWrite, InsPartial };
@@ -29,6 +38,7 @@ type
     kind  : kind_t;
     stage : stage_t;
     dep   : array [entry_t] of boolean;
+    left  : pass_t;                       -- passes left before aging
   end;
 
 var
@@ -36,22 +46,86 @@ var
   cand        : array [0..1] of slot_t;
   issued_last : slot_t;
   rmw_return  : slot_t;                     -- RMW read whose data returns now
-  older       : array [entry_t] of array [entry_t] of boolean;   -- ghost
+  drain       : boolean;
+  offer       : array [entry_t] of boolean;   -- eligible(), kept to speed up the guard
+  older       : array [entry_t] of array [entry_t] of boolean;   -- [o][e]: o older
   locked_by   : array [line_t] of slot_t;                        -- ghost
 
 -- -----------------------------------------------------------------------------
 -- Eligibility as the design computes it
 -- -----------------------------------------------------------------------------
-function eligible(e : entry_t) : boolean;
+function order_free(e : entry_t) : boolean;
+begin
+  for o : entry_t do
+    if pool[e].dep[o] then return false; endif;
+  endfor;
+  return true;
+end;
+
+function aged(e : entry_t) : boolean;
+begin
+  return pool[e].valid & pool[e].stage = StageWait & pool[e].left = 0;
+end;
+
+function startable(e : entry_t) : boolean;
 begin
   if !pool[e].valid then return false; endif;
   if pool[e].stage = StageRmwRead then return false; endif;
-  if pool[e].stage = StageWait then
-    for o : entry_t do
-      if pool[e].dep[o] then return false; endif;
-    endfor;
-  endif;
+  if pool[e].stage = StageWait then return order_free(e); endif;
   return true;
+end;
+
+-- Only lines that could take their CAS if not held count as waiting
+function waiting(write : boolean) : boolean;
+begin
+  for e : entry_t do
+    if pool[e].valid & pool[e].stage = StageWait & order_free(e)
+       & (pool[e].kind != KindRead) = write then
+      return true;
+    endif;
+  endfor;
+  return false;
+end;
+
+function held(e : entry_t) : boolean;
+begin
+  if aged(e) | pool[e].stage = StageRmwStored then return false; endif;
+  if pool[e].kind = KindRead then
+    return drain & waiting(true);
+  else
+    return !drain & waiting(false);
+  endif;
+end;
+
+-- An aged line that cannot go on stops every younger line
+function blocked(e : entry_t) : boolean;
+begin
+  for o : entry_t do
+    if older[o][e] & aged(o) & !startable(o) then return true; endif;
+  endfor;
+  return false;
+end;
+
+function eligible(e : entry_t) : boolean;
+begin
+  return startable(e) & !held(e) & !blocked(e);
+end;
+
+procedure update_offer();
+begin
+  for e : entry_t do
+    offer[e] := eligible(e);
+  endfor;
+end;
+
+function write_count() : 0..PoolDepth;
+var n : 0..PoolDepth;
+begin
+  n := 0;
+  for e : entry_t do
+    if pool[e].valid & pool[e].kind != KindRead then n := n + 1; endif;
+  endfor;
+  return n;
 end;
 
 procedure free(e : entry_t);
@@ -88,7 +162,8 @@ ruleset go : boolean; pick : 0..1; ue : boolean; ins : ins_t; ln : line_t;
         c0 : slot_t; c1 : slot_t do
   rule "cycle"
     -- new candidates: eligible at the start of the cycle, distinct, ordered
-    (c0 = PoolDepth | eligible(c0)) & (c1 = PoolDepth | eligible(c1))
+    (c0 = PoolDepth | offer[c0]) & (c1 = PoolDepth | offer[c1])
+    & (go | pick = 0) & (ins != InsNone | ln = 0)
     & (c1 = PoolDepth | (c0 != PoolDepth & c0 != c1))
     & (ue = false | rmw_return != PoolDepth)
   ==>
@@ -114,6 +189,14 @@ ruleset go : boolean; pick : 0..1; ue : boolean; ins : ins_t; ln : line_t;
     if chosen != PoolDepth then
       assert pool[chosen].valid "candidate names a free entry";
       check_issue(chosen);
+
+      -- Older lines waiting for their first CAS are passed
+      for o : entry_t do
+        if older[o][chosen] & pool[o].stage = StageWait & pool[o].left != 0 then
+          pool[o].left := pool[o].left - 1;
+        endif;
+      endfor;
+
       if pool[chosen].kind = KindPartial & pool[chosen].stage = StageWait then
         pool[chosen].stage := StageRmwRead;
         locked_by[pool[chosen].line] := chosen;
@@ -153,6 +236,7 @@ ruleset go : boolean; pick : 0..1; ue : boolean; ins : ins_t; ln : line_t;
           pool[e].valid := true;
           pool[e].line  := ln;
           pool[e].stage := StageWait;
+          pool[e].left  := AgeLimit;
           switch ins
             case InsRead:    pool[e].kind := KindRead;
             case InsWrite:   pool[e].kind := KindWrite;
@@ -167,11 +251,19 @@ ruleset go : boolean; pick : 0..1; ue : boolean; ins : ins_t; ln : line_t;
       endfor;
     endif;
 
+    -- Drain between the watermarks
+    if drain then
+      drain := write_count() > WrLow;
+    else
+      drain := write_count() >= WrHigh;
+    endif;
+
     -- Candidates computed from the start-of-cycle pool. A slot that was free
     -- at the start cannot be named even if this cycle filled it.
     if c0 != PoolDepth then assert start[c0] "candidate from a free slot"; endif;
     cand[0] := c0;
     cand[1] := c1;
+    update_offer();
   end;
 endruleset;
 
@@ -189,10 +281,18 @@ begin
   cand[1] := PoolDepth;
   issued_last := PoolDepth;
   rmw_return := PoolDepth;
+  drain := false;
   for l : line_t do
     locked_by[l] := PoolDepth;
   endfor;
+  update_offer();
 end;
+
+-- Some line can always be offered, or an RMW read is on its way back
+invariant "pool makes progress"
+  (forall e : entry_t do !pool[e].valid endforall)
+  | rmw_return != PoolDepth
+  | (exists e : entry_t do eligible(e) endexists);
 
 invariant "dependency only on same-line older entries"
   forall e : entry_t do forall o : entry_t do

@@ -494,6 +494,9 @@ module vd_soft_pool
   // ===========================================================================
   // Per rank waiting lines
   // ===========================================================================
+  // A line behind an older access to its line does not count as waiting.
+  // Counting it would let a read of line X hold the older write of X that it
+  // waits for, and the drain has the mirror case with reads.
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       reads_waiting_o[r]  = 1'b0;
