@@ -426,7 +426,6 @@ module vd_soft
       cas_of[i].ba = line[i].ba;
       cas_of[i].row = line[i].row;
       cas_of[i].col = line[i].col;
-      cas_of[i].row = line[i].row;
       cas_of[i].tag = line_tag(line[i]);
 
       pa_of[i] = '0;
