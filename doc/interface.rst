@@ -696,7 +696,13 @@ entries and two lines: insertion with the dependency vector, two candidates
 registered from the pool as it stood at the start of the cycle, one CAS per
 cycle, the RMW read, its data and the write. An age matrix kept apart from the
 dependency vectors checks that no CAS overtakes an older access to its line and
-that no access enters another entry's RMW. It covers 30,487 states.
+that no access enters another entry's RMW. The pool model also holds one
+rank's write drain (WR_HIGH 2, WR_LOW 0), its read and write holds, the pass
+count (age after 2 passes) and the age block, and checks that a non-empty pool
+always has a line it can offer or an RMW read on its way back. It covers
+129,675 states. When a line behind an older access to its line is counted as
+waiting, the model finds the write hold deadlock of section 16.3 within 34
+states.
 
 Neither model found an error in the rules as stated. Two rules came out of
 writing them and are part of the specification: a candidate whose entry issued
@@ -1279,9 +1285,9 @@ which keep its data after the old data on the bus. The old request keeps its
 own end E of section 12.1, and its latency is reported in the cycle after
 that decision. A request whose RMW write is withdrawn ends when the
 withdrawal is known and is not measured, and the next line may be accepted
-from the following cycle. A PREA closes all rows of its
-rank, and the next request to a closed bank issues an ACT first. This holds
-also for a PREA decided in the cycle the request is accepted.
+from the following cycle. A PREA closes all rows of its rank, and the next
+request to a closed bank issues an ACT first. This holds also for a PREA
+decided in the cycle the request is accepted.
 
 11.2 Decisions
 --------------
@@ -1620,9 +1626,9 @@ A partial write adds its write to the bound of its RMW read:
    bound   = floor((X_pw + 3) / 4) + K + T_learn         cycles
 
 Here X_rd uses the A_rd of the open or close type, and t_rd bounds the
-decision cycle of the RMW read. The write then waits for its own RMW read by
-T_rmw, which is longer than O_wr. The bound in nanoseconds is the bound in cycles times
-2.5.
+decision cycle of the RMW read. The write is offered T_rmw cycles after that
+read, once its data is stored, which is later than its own spacing O_wr after
+the read. The bound in nanoseconds is the bound in cycles times 2.5.
 
 12.5 Maintenance terms
 ----------------------
@@ -2503,8 +2509,8 @@ waiting, starting after the port it took last. A line is taken only when the
 pool has a free entry for it besides the line taken in the previous cycle. A
 partial write is taken only when one of the shared RMW entries 8 to 15 is
 free, and it holds that entry until its write is decided or withdrawn, so
-soft partial writes cannot delay a hard one. A line
-that is not taken waits at its map and does not stop the other soft ports.
+soft partial writes cannot delay a hard one. A line that is not taken waits
+at its map and does not stop the other soft ports.
 
 An entry leaves the pool when its CAS is decided, or for a partial write when
 its write is decided or its RMW read is found uncorrectable or lost (section
@@ -2589,8 +2595,16 @@ when the pool holds WR_HIGH or more writes of the rank and ends when it holds
 WR_LOW or fewer, where a partial write counts as a write from its arrival to
 its write. Outside a drain the writes of the rank are held while one of its
 reads waits, and during a drain its reads are held while one of its writes
-waits. Aged lines and the write of a partial write whose old line is stored
-are never held. WR_LOW must be below WR_HIGH. With WR_HIGH 0 nothing is held.
+waits. The RMW read of a partial write is held as a write. Aged lines and the
+write of a partial write whose old line is stored are never held. WR_LOW must
+be below WR_HIGH. With WR_HIGH 0 nothing is held.
+
+A line waits, for these rules, only while it still needs its first CAS and
+no older access to its line is in the pool. A line behind an older access to
+its line cannot take its CAS if not held, so it never holds the other
+direction. Without this rule a write followed by a read of the same line
+would hold the write for the read, which waits for the write, and neither
+would ever issue.
 
 16.4 BUILD=min
 --------------
@@ -2649,15 +2663,15 @@ below.
      - Value
      - Effect
    * - AGE_CAP
-     - 64
-     - A line may be passed by 64 younger lines
+     - 16
+     - A line may be passed by 16 younger lines
    * - WR_HIGH
-     - 14
-     - Drain starts at 14 writes of the rank
+     - 16
+     - Drain starts at 16 writes of the rank
    * - WR_LOW
-     - 6
-     - Drain ends at 6 writes of the rank
+     - 8
+     - Drain ends at 8 writes of the rank
    * - QOS_AGE
-     - 0
-     - No QoS aging
+     - 64
+     - One QoS level gained every 64 cycles
 

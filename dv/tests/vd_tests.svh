@@ -58,6 +58,7 @@ int unsigned busy_ports;
 
 // Full lines over rows [0, rows) and columns [0, cols) of every bank of a port
 task automatic preload(int unsigned port, int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   int unsigned slots;
   slots = 1 << active_cfg.port[port].banks_log2;
   for (int unsigned r = 0; r < rows; r++) begin
@@ -68,6 +69,7 @@ task automatic preload(int unsigned port, int unsigned rows, int unsigned cols);
 endtask
 
 task automatic preload_all(int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NumPorts; p++) begin
     if (active_cfg.port[p].enable && active_cfg.port[p].hard) preload(p, rows, cols);
   end
@@ -78,6 +80,7 @@ endtask
 // of a port, from column first_col on
 task automatic random_burst(int unsigned port, bit write, int unsigned rows, int unsigned first_col,
                             int unsigned cols);
+  /*verilator no_inline_task*/
   int unsigned           slots;
   int unsigned           pick;
   burst_e                burst;
@@ -136,6 +139,7 @@ endtask
 // writes, and two keep them on separate halves, so most reads are exact
 task automatic random_traffic(int unsigned port, int unsigned count, int unsigned rows,
                               int unsigned cols);
+  /*verilator no_inline_task*/
   busy_ports++;
   for (int unsigned batch = 0; batch < 4; batch++) begin
     for (int unsigned i = 0; i < count / 4; i++) begin
@@ -154,6 +158,7 @@ endtask
 
 // Random traffic on every enabled hard port at once
 task automatic traffic_all(int unsigned count, int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   for (int p = 0; p < NumPorts; p++) begin
     if (active_cfg.port[p].enable && active_cfg.port[p].hard) begin
       fork
@@ -174,6 +179,7 @@ endtask
 // smoke: one write and one read on port 0
 // ===========================================================================
 task automatic test_smoke();
+  /*verilator no_inline_task*/
   cfg_t cfg;
   cfg = make_cfg("h3s1");
   start_watchdog(40000);
@@ -213,6 +219,7 @@ endtask
 // hard_random: four hard ranks, every burst kind, backpressure
 // ===========================================================================
 task automatic test_hard_random();
+  /*verilator no_inline_task*/
   cfg_t cfg;
   cfg = make_cfg("h4");
   start_watchdog(400000);
@@ -297,6 +304,7 @@ task automatic wrwr_once(int unsigned ranks, output longint unsigned total);
 endtask
 
 task automatic test_wrwr(int unsigned ranks);
+  /*verilator no_inline_task*/
   longint unsigned total[int unsigned];
   int unsigned     runs [$];
 
@@ -322,6 +330,7 @@ endtask
 // wtr_reorder: a write-to-read wait on rank 0 lets the other ranks pass
 // ===========================================================================
 task automatic test_wtr_reorder();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   int unsigned reorders;
   int unsigned rounds;
@@ -405,18 +414,20 @@ endtask
 int unsigned soft_backlog_busy;
 bit          soft_backlog_stop;
 
-// Sequential lines of a soft port, reads and writes alternating. Reads go
-// to lines of their own, so that none waits behind a write the scheduler
-// holds for its drain. They run until the hard ports are done.
+// Lines of one row of a soft port, reads and writes alternating, so every
+// access is a row hit. Writes walk bank groups 0 and 1, reads bank groups 2
+// and 3, so that no read waits behind a write the scheduler holds for its
+// drain. Port 6 uses bank 0 of each group and port 7 bank 1. The lines run
+// until the hard ports are done.
 task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
                            int unsigned delay);
   longint unsigned first;
   soft_backlog_busy++;
   repeat (delay) @(posedge clk);
-  first = (port % 2) * 64'h10_0000;
+  first = (port % 2) * 512;
   for (int unsigned i = 0; i < count && !soft_backlog_stop; i++) begin
-    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2));
-    else read_line(port, 8'h4, port_line(port, first + 64'h8_0000 + i / 2));
+    if ((i % 2 == 0) == write_first) write_line(port, 8'h3, port_line(port, first + i / 2 % 256));
+    else read_line(port, 8'h4, port_line(port, first + 256 + i / 2 % 256));
   end
   axi_wait(port, 200000);
   soft_backlog_busy--;
@@ -472,6 +483,7 @@ task automatic run_backlog(bit inphase, bit close, int unsigned count,
 endtask
 
 task automatic test_target2(bit inphase, string map = "h4");
+  /*verilator no_inline_task*/
   cfg_t            cfg;
   real             target;
   backlog_result_t open_run;
@@ -510,6 +522,7 @@ endtask
 // narrow_idle: narrow writes to an open row of an idle hard rank
 // ===========================================================================
 task automatic test_narrow_idle();
+  /*verilator no_inline_task*/
   cfg_t  cfg;
   addr_t line;
 
@@ -545,6 +558,7 @@ endtask
 // rmw_ue: uncorrectable error on the read of a partial write
 // ===========================================================================
 task automatic test_rmw_ue();
+  /*verilator no_inline_task*/
   cfg_t             cfg;
   addr_t            line;
   dram_loc_t        loc;
@@ -615,6 +629,7 @@ task automatic check_decerr_log(int unsigned port, bit write, addr_t addr);
 endtask
 
 task automatic test_decerr_burst();
+  /*verilator no_inline_task*/
   cfg_t         cfg;
   addr_t        window_end;
   addr_t        no_row;
@@ -667,6 +682,7 @@ endtask
 // ecc_single_double: corrected and uncorrectable read errors
 // ===========================================================================
 task automatic test_ecc_single_double();
+  /*verilator no_inline_task*/
   cfg_t                     cfg;
   addr_t                    line;
   dram_loc_t                loc;
@@ -751,6 +767,7 @@ endtask
 // rd_sync_loss: one read late by a cycle, one dropped
 // ===========================================================================
 task automatic test_rd_sync_loss();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   logic [31:0] value;
 
@@ -791,6 +808,7 @@ endtask
 // commit_traffic: a commit in the middle of traffic
 // ===========================================================================
 task automatic test_commit_traffic();
+  /*verilator no_inline_task*/
   cfg_t         cfg;
   commit_code_e code;
 
@@ -836,6 +854,7 @@ longint unsigned irq_at;
 longint unsigned refusal_limit = longint'(11 * PclkPeriod / ClkPeriod) + 10 + 50 + 2;
 
 task automatic refuse(string what, cfg_t bad, commit_code_e want);
+  /*verilator no_inline_task*/
   commit_code_e code;
   test_check(expected_commit(bad, status_cke_low) == want, $sformatf(
              "%s: model gives code %0d, the case is written for %0d", what,
@@ -960,6 +979,7 @@ task automatic refuse_cke_low();
 endtask
 
 task automatic test_commit_refused();
+  /*verilator no_inline_task*/
   cfg_t good;
   cfg_t bad;
   cfg_t quad;
@@ -1162,6 +1182,7 @@ endtask
 // reset_core and reset_apb: each reset alone in mid-traffic
 // ===========================================================================
 task automatic test_reset_core();
+  /*verilator no_inline_task*/
   cfg_t               cfg;
   logic        [31:0] value;
   logic               err;
@@ -1229,6 +1250,7 @@ task automatic test_reset_core();
 endtask
 
 task automatic test_reset_apb();
+  /*verilator no_inline_task*/
   cfg_t        cfg;
   logic [31:0] value;
   logic        err;
@@ -1269,6 +1291,7 @@ endtask
 // random_timing: timing sets drawn inside the scheduler relations
 // ===========================================================================
 task automatic test_random_timing();
+  /*verilator no_inline_task*/
   cfg_t cfg;
 
   cfg        = make_cfg("h4");
