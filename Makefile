@@ -25,12 +25,15 @@ endif
 RUN_DIR   = $(OUT)/test/$(TEST)_$(BUILD)_$(SEED)
 UNIT      = $(patsubst unit_%,%,$(TEST))
 
-.PHONY: all lint elab test bound model mutants format help clean
+.PHONY: all lint elab test bound model mutants formal format help clean
 
 all: lint elab test
 
+include dv/coverage.mk
+
 help:
 	@echo "make lint | elab | test [TEST=name SEED=n BUILD=full|min] | bound [TIMING=.. MAP=..]"
+	@echo "make vtest [TEST=name SEED=n BUILD=full|min] | coverage | formal"
 	@echo "make synth | pnr | model | mutants"
 
 # -----------------------------------------------------------------------------
@@ -86,6 +89,12 @@ bound:
 # -----------------------------------------------------------------------------
 mutants:
 	bash dv/mutants/run.sh
+
+# -----------------------------------------------------------------------------
+# Bounded proofs of the scheduling core
+# -----------------------------------------------------------------------------
+formal:
+	OUT=$(OUT) bash formal/run.sh
 
 # -----------------------------------------------------------------------------
 # Source formatting with the team's flag set
