@@ -25,7 +25,9 @@ The table lists the tests that fail on the current design.
      - Data-bus utilization 0.593 against the target 0.633 (``make test``).
        With some random starts the rank in turn waits on its own
        write-to-read time while no other rank has a CAS ready, and the bus
-       idles 8 nCK. Seed 1 and the in-phase start reach 0.667.
+       idles 8 nCK. Seed 1 and the in-phase start reach 0.667. The
+       Verilator build draws other random starts from the same seeds, so
+       there seed 1 misses (0.593) and seed 2 reaches 0.653.
    * - ``ecc_single_double`` seed 1
      - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
        The arbiter does not carry the row in its CAS decision, and the data
@@ -64,6 +66,11 @@ The table lists the requirements' figures that are not met or not measured.
        self-refresh residency of 61 to 81 % with its idle settings.
    * - Target 4 (soft throughput)
      - Not measured: the soft scheduler is not connected.
+   * - Coverage of 90 % of lines and branches
+     - Met on the full build (99.7 % of lines, 98.8 % of branches, ``make
+       coverage``), but not in CI. The top-level tests of the reduced build
+       were not measured, and the test plan's cover points are not yet
+       placed in the RTL.
 
 1.3 Features not built or not connected
 ---------------------------------------
@@ -84,13 +91,17 @@ The table lists the parts of the specification that this release lacks.
      - Not built. The refresh slot is sized for no scrub lines and the
        ScrubFit commit check is absent.
    * - Coverage and formal in CI
-     - Not yet in CI, because the soft scheduler does not run at the top
-       level. The SymbiYosys setup in ``formal/`` was run by hand: command
-       legality, data-bus order and gap, one command per phase, no PRE/ACT
-       to the CAS bank, FCFS order and backlogged bursts within tRTR hold to
-       depth 24 with four hard ranks of two requestors and 3-bit counters,
-       legality and FCFS to depth 18 with a soft rank. The wait bound of an
-       active hard CAS is not proved; it is checked only in simulation.
+     - Not yet in CI. ``make coverage`` and ``make formal`` run by hand, and
+       their figures are in the README.
+   * - Formal proof with four hard ranks
+     - Not finished. The task of depth 24 had checked steps 0 to 21 with
+       no failure after 108 minutes on the shared machine. The soft, cover
+       and wait tasks passed (README, section 3.2).
+   * - Reduced build in the coverage figures
+     - The top-level tests of BUILD=min were not measured. Their bench was
+       not built, because the full top-level bench took 31 minutes to build on
+       the shared machine. The unit benches of the reduced build were
+       measured.
 
 1.4 Weaknesses found by review
 ------------------------------
@@ -130,10 +141,13 @@ The table lists faults found by reading the design that no test shows yet.
        text adds X_sr to every type. The model and ``make bound`` follow the
        text (995 and 1030).
    * - Top-level testbench under Verilator
-     - The full Verilator build of the top-level testbench did not finish
-       compiling (the PHY model's main block becomes one very large C++
-       file), so no top-level test has run under Verilator and line and
-       branch coverage is not measured.
+     - The testbench keeps its large tasks out of line in Verilator
+       (``no_inline_task``), because inlined into one process they made a
+       C++ function too large to compile. Those tasks use module state,
+       which Verilator reports as IMPURE and the build waives. Verilator
+       gives no guarantee on the order of such tasks against other processes
+       for the state they write, so a difference between the simulator and
+       Verilator in a testbench check should be read with this in mind.
    * - AXI bus-functional model warning
      - The 4 KB crossing warning measures an unaligned INCR burst from its
        unaligned start address and can warn on a legal burst. It is a
