@@ -32,6 +32,13 @@ The table lists the tests that fail on the current design.
      - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
        The arbiter does not carry the row in its CAS decision, and the data
        path logs the row from it.
+   * - ``unit_ddr4_model`` seed 1, Verilator only
+     - The read check of ``legal_cas`` reports read data at nCK 228 wrong or
+       missing. The bench passes in the simulator. It fails the same way in
+       Verilator with the device model free of its no_inline_task hints, so
+       those are not the cause. The split PHY model is not yet ruled out,
+       because a Verilator build of the unsplit model did not finish
+       compiling.
    * - ``pd_slot`` seed 1, full build
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
@@ -93,10 +100,10 @@ The table lists the parts of the specification that this release lacks.
    * - Coverage and formal in CI
      - Not yet in CI. ``make coverage`` and ``make formal`` run by hand, and
        their figures are in the README.
-   * - Formal proof with four hard ranks
-     - Not finished. The task of depth 24 had checked steps 0 to 21 with
-       no failure after 108 minutes on the shared machine. The soft, cover
-       and wait tasks passed (README, section 3.2).
+   * - Formal run time
+     - ``make formal`` passed, but took 137 minutes on the shared machine
+       (33 minutes of process time for its longest task), far above a CI
+       step.
    * - Reduced build in the coverage figures
      - The top-level tests of BUILD=min were not measured. Their bench was
        not built, because the full top-level bench took 31 minutes to build on
