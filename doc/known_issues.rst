@@ -21,13 +21,29 @@ The table lists the tests that fail on the current design.
 
    * - Test
      - Reason
+   * - ``target2_random`` seed 2
+     - Data-bus utilization 0.593 against the target 0.633 (``make test``).
+       With some random starts the rank in turn waits on its own
+       write-to-read time while no other rank has a CAS ready, and the bus
+       idles 8 nCK. Seed 1 and the in-phase start reach 0.667. The
+       Verilator build draws other random starts from the same seeds, so
+       there seed 1 misses (0.593) and seed 2 reaches 0.653.
+   * - ``ecc_single_double`` seed 1
+     - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
+       The arbiter does not carry the row in its CAS decision, and the data
+       path logs the row from it.
+   * - ``unit_ddr4_model`` seed 1, Verilator only
+     - The read check of ``legal_cas`` reports read data at nCK 228 wrong or
+       missing. The bench passes in the simulator. It fails the same way in
+       Verilator with the device model free of its no_inline_task hints, so
+       those are not the cause. The split PHY model is not yet ruled out,
+       because a Verilator build of the unsplit model did not finish
+       compiling.
    * - ``pd_slot`` seed 1, full build
      - A PDE is decided in the first cycle of a hard rank's refresh slot
        (rank 2, cycle 3768) and undone by a PDX two cycles later. The
        specification keeps power-down out of the slot. The power unit
-       decides its entry from the hold of the previous cycle. The test
-       passes since hard ports take their next line right after the last
-       CAS, which moved its traffic, but the power unit is unchanged.
+       decides its entry from the hold of the previous cycle.
 
 1.2 Missed targets
 ------------------
@@ -41,33 +57,27 @@ The table lists the requirements' figures that are not met or not measured.
    * - Target
      - Status
    * - 400 MHz, whole controller
-     - ``make synth`` reports WNS -381.9 ps at ideal clocks and +11.7 ps by
-       the layout estimate. The timing counters no longer load from the
-       decision, and vd_arb with vd_timing meets 2.5 ns on its own (+20.2 ps).
-       In the whole controller the decision takes about 600 ps longer, and the
-       failing paths all end at registers loaded from it (vd_hcmd heads, vd_pwr
-       and vd_ref state, the vd_dfi pipeline and the decoded copy in
-       vd_timing). Runs during these changes gave between -100.7 and
-       -381.9 ps for small RTL differences. Some runs start these paths at
-       the configuration registers, which reach the arbiter through the
-       maintenance hold of vd_ref and vd_pwr. The whole controller is not
-       laid out.
+     - ``make synth`` reports WNS -284.1 ps at ideal clocks (vd_timing, from
+       the registered CAS decision, which synthesis merges into one flop of
+       high fan-out) and +106.8 ps by the layout estimate. Every block laid
+       out alone by ``make pnr`` meets 2.5 ns at both corners. The whole
+       controller (666,135 cells) is not laid out.
    * - Target 1 with soft saturation
      - Not measured: the soft scheduler is not connected, so the soft ports
        cannot load rank 3.
    * - Target 2
-     - Met on the four-hard-rank map for the in-phase start and random starts
-       1 to 8. Not measured on h3s1 with the soft rank backlogged, because the
-       soft scheduler is not connected. No monitor checks the gap between
-       bursts while every rank has a CAS candidate. Such gaps still occur
-       (1 decision in 8 such cycles for random start 1, 2 in 1,604 for the
-       in-phase start), because the rank in turn and every other rank can
-       all be held by their own write-to-read times.
+     - Met for the in-phase start and random-start seed 1, missed for
+       random-start seed 2 (section 1.1).
    * - Target 3 (CKE-low residency, load enables)
      - Not measured at the top level. The power unit's own bench reached a
        self-refresh residency of 61 to 81 % with its idle settings.
    * - Target 4 (soft throughput)
      - Not measured: the soft scheduler is not connected.
+   * - Coverage of 90 % of lines and branches
+     - Met on the full build (99.7 % of lines, 98.8 % of branches, ``make
+       coverage``), but not in CI. The top-level tests of the reduced build
+       were not measured, and the test plan's cover points are not yet
+       placed in the RTL.
 
 1.3 Features not built or not connected
 ---------------------------------------
@@ -88,13 +98,17 @@ The table lists the parts of the specification that this release lacks.
      - Not built. The refresh slot is sized for no scrub lines and the
        ScrubFit commit check is absent.
    * - Coverage and formal in CI
-     - Not yet in CI, because the soft scheduler does not run at the top
-       level. The SymbiYosys setup in ``formal/`` was run by hand: command
-       legality, data-bus order and gap, one command per phase, no PRE/ACT
-       to the CAS bank, FCFS order and backlogged bursts within tRTR hold to
-       depth 24 with four hard ranks of two requestors and 3-bit counters,
-       legality and FCFS to depth 18 with a soft rank. The wait bound of an
-       active hard CAS is not proved; it is checked only in simulation.
+     - Not yet in CI. ``make coverage`` and ``make formal`` run by hand, and
+       their figures are in the README.
+   * - Formal run time
+     - ``make formal`` passed, but took 137 minutes on the shared machine
+       (33 minutes of process time for its longest task), far above a CI
+       step.
+   * - Reduced build in the coverage figures
+     - The top-level tests of BUILD=min were not measured. Their bench was
+       not built, because the full top-level bench took 31 minutes to build on
+       the shared machine. The unit benches of the reduced build were
+       measured.
 
 1.4 Weaknesses found by review
 ------------------------------
@@ -134,10 +148,13 @@ The table lists faults found by reading the design that no test shows yet.
        text adds X_sr to every type. The model and ``make bound`` follow the
        text (995 and 1030).
    * - Top-level testbench under Verilator
-     - The full Verilator build of the top-level testbench did not finish
-       compiling (the PHY model's main block becomes one very large C++
-       file), so no top-level test has run under Verilator and line and
-       branch coverage is not measured.
+     - The testbench keeps its large tasks out of line in Verilator
+       (``no_inline_task``), because inlined into one process they made a
+       C++ function too large to compile. Those tasks use module state,
+       which Verilator reports as IMPURE and the build waives. Verilator
+       gives no guarantee on the order of such tasks against other processes
+       for the state they write, so a difference between the simulator and
+       Verilator in a testbench check should be read with this in mind.
    * - AXI bus-functional model warning
      - The 4 KB crossing warning measures an unaligned INCR burst from its
        unaligned start address and can warn on a legal burst. It is a
