@@ -60,10 +60,10 @@ endfunction
 
 // SOFT settings under which targets 3 and 4 are specified
 function automatic void target_sched(ref cfg_t cfg);
-  cfg.sched.age_cap = 8'd64;
-  cfg.sched.wr_high = 5'd14;
-  cfg.sched.wr_low  = 5'd6;
-  cfg.sched.qos_age = 8'd0;
+  cfg.sched.age_cap = 8'd16;
+  cfg.sched.wr_high = 5'd16;
+  cfg.sched.wr_low  = 5'd8;
+  cfg.sched.qos_age = 8'd64;
 endfunction
 
 // Refresh with the timing set's own tREFI and ZQ calibration
