@@ -11,6 +11,8 @@ TIMING   ?= tim/ddr4_3200.svh
 MAP      ?= map/h3s1.svh
 OUT      ?= build
 
+.DEFAULT_GOAL := all
+
 include tools/flow.mk
 include tools/synth.mk
 
