@@ -1450,7 +1450,7 @@ request's last CAS, p its phase and L = CL for a read or CWL for a write:
    E       = t + CmdDelay + floor((p + L + 3) / 4)
    latency = E - S
 
-The CAS is on the DFI in cycle t + CmdDelay, so a verifier takes t + CmdDelay
+The CAS is on the DFI in cycle t + CmdDelay, so a testbench takes t + CmdDelay
 and p from the DFI command stream. The last CAS of a partial write is its RMW
 write. A partial write whose RMW write is withdrawn has no latency. The hard
 front end computes the same value for the MAX_LAT registers.
