@@ -251,5 +251,6 @@ module tb_top;
   `include "vd_soft_tests.svh"
   `include "vd_scrub_tests.svh"
   `include "vd_bound_tests.svh"
+  `include "vd_review_tests.svh"
 
 endmodule

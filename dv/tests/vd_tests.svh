@@ -45,6 +45,7 @@ initial begin
       if (!found) soft_tests(test_name, found);
       if (!found) scrub_tests(test_name, found);
       if (!found) bound_tests(test_name, found);
+      if (!found) review_tests(test_name, found);
       if (!found) test_fail($sformatf("unknown test %s", test_name));
     end
   endcase

@@ -1,0 +1,608 @@
+// =============================================================================
+// vd_review_tests.svh : directed tests of design review cases
+// =============================================================================
+
+// ===========================================================================
+// Dispatch
+// ===========================================================================
+task automatic review_tests(input string name, output bit found);
+  found = 1'b1;
+  case (name)
+    "act_faw_m4":      test_act_faw_m4();
+    "soft_srx_starve": test_soft_srx_starve();
+    "soft_hold_dep":   test_soft_hold_dep();
+    "scrub_sr_entry":  test_scrub_sr_entry();
+    "commit_scrub":    test_commit_scrub();
+    "scrub_xsdll":     test_scrub_xsdll();
+    default:           found = 1'b0;
+  endcase
+endtask
+
+// ===========================================================================
+// Shared helpers
+// ===========================================================================
+// Wait until every burst posted to a port is answered, or give up after
+// max_cycles. A port left waiting is a failure, which names the case.
+task automatic wait_port_answered(int unsigned port, int unsigned max_cycles, string what,
+                                  output int unsigned cycles);
+  cycles = 0;
+  while (port_pending(port) != 0 && cycles < max_cycles) begin
+    @(posedge clk);
+    cycles++;
+  end
+  test_check(port_pending(port) == 0, $sformatf(
+             "%s: port %0d still waits for %0d bursts after %0d cycles", what, port,
+             port_pending(port), max_cycles));
+endtask
+
+// Hard and soft CAS of a rank decided in [lo, hi]
+function automatic int unsigned rank_cas_in(int unsigned rank, longint lo, longint hi);
+  return u_maint.count_in(rank, CmdRd, lo, hi) + u_maint.count_in(rank, CmdWr, lo, hi);
+endfunction
+
+// ===========================================================================
+// act_faw_m4: four requestors of one rank open their banks back to back
+// ===========================================================================
+// Ports 0 to 3 share hard rank 0, each with one bank in every bank group,
+// and ports 4 to 7 are disabled. Every PREA leaves all banks precharged, so
+// a port streaming over its bank groups issues ACT without PRE.
+function automatic cfg_t faw_cfg();
+  cfg_t cfg;
+  cfg = make_cfg("h4");
+  for (int p = 0; p < NumPorts; p++) begin
+    cfg.port[p].enable = (p < 4);
+    if (p >= 4) continue;
+    cfg.port[p].rank       = 2'd0;
+    cfg.port[p].banks_log2 = 3'd2;
+    cfg.port[p].size_log2  = 6'd32;
+    cfg.port[p].base       = 20'(p * 20'h01000);
+    cfg.port[p].bank_tbl   = '0;
+    for (int g = 0; g < 4; g++) cfg.port[p].bank_tbl[g] = 4'(4 * g + p);
+  end
+  return cfg;
+endfunction
+
+// One burst of lines per port, all ports posted in the same cycle
+task automatic faw_round(int unsigned round, bit write, int unsigned lines);
+  @(negedge clk);
+  for (int p = 0; p < 4; p++) begin
+    for (int unsigned n = 0; n < lines; n++) begin
+      addr_t line;
+      line = port_line(p, longint'(round) * 512 + n);
+      if (write) write_line(p, 8'(p), line);
+      else read_line(p, 8'(p), line);
+    end
+  end
+  axi_wait_all(20000);
+endtask
+
+// Section 12.3 keeps two ACTs of one requestor tRCD + tRP + 9 nCK apart
+// outside the slots, so tFAW never holds a hard ACT. An ACT that issues
+// within a cycle of the end of tFAW from the fourth ACT before it is taken
+// as held by tFAW.
+task automatic check_act_spacing(int unsigned rank);
+  longint      acts      [NumPorts] [$];
+  longint      rank_acts [$];
+  longint      min_gap   [NumPorts];
+  int unsigned faw;
+  int unsigned spacing;
+  int unsigned close_pairs;
+  int unsigned held;
+
+  faw     = active_cfg.timing.faw;
+  spacing = active_cfg.timing.rcd + active_cfg.timing.rp + 9;
+  foreach (u_maint.accesses[rank][i]) begin
+    dram_access_t a;
+    int           owner;
+    a = u_maint.accesses[rank][i];
+    if (a.kind != CmdAct || a.scrub) continue;
+    owner = bank_owner(active_cfg, rank_t'(rank), a.bank);
+    rank_acts.push_back(4 * longint'(a.cycle) + a.phase);
+    if (owner >= 0) acts[owner].push_back(4 * longint'(a.cycle) + a.phase);
+  end
+
+  // Per requestor
+  close_pairs = 0;
+  for (int p = 0; p < NumPorts; p++) begin
+    min_gap[p] = -1;
+    for (int i = 1; i < acts[p].size(); i++) begin
+      longint gap;
+      gap = acts[p][i] - acts[p][i-1];
+      if (min_gap[p] < 0 || gap < min_gap[p]) min_gap[p] = gap;
+      if (gap < longint'(spacing)) begin
+        close_pairs++;
+        if (close_pairs <= 4) begin
+          test_fail($sformatf(
+                    "ACTs of port %0d at nCK %0d and %0d are %0d nCK apart, expected at least %0d",
+                    p, acts[p][i-1], acts[p][i], gap, spacing));
+        end
+      end
+    end
+    if (active_cfg.port[p].enable && active_cfg.port[p].hard && active_cfg.port[p].rank == rank)
+    begin
+      $display("act_faw_m4: port %0d: %0d ACTs, closest %0d nCK apart (tFAW %0d)", p,
+               acts[p].size(), min_gap[p], faw);
+      test_check(acts[p].size() >= 8, $sformatf(
+                 "port %0d issued %0d ACTs, too few to exercise tFAW", p, acts[p].size()));
+    end
+  end
+
+  // Rank
+  held = 0;
+  for (int i = 4; i < rank_acts.size(); i++) begin
+    longint gap;
+    gap = rank_acts[i] - rank_acts[i-4];
+    if (gap < longint'(faw) + 4) begin
+      held++;
+      if (held <= 4) begin
+        test_fail($sformatf("ACT at nCK %0d held by tFAW: the fourth ACT before it is at nCK %0d",
+                            rank_acts[i], rank_acts[i-4]));
+      end
+    end
+  end
+  $display("act_faw_m4: rank %0d: %0d ACTs, %0d pairs of one port closer than %0d nCK, %0d held by tFAW",
+           rank, rank_acts.size(), close_pairs, spacing, held);
+endtask
+
+task automatic test_act_faw_m4();
+  cfg_t cfg;
+
+  cfg = faw_cfg();
+  start_watchdog(200000);
+  bring_up(cfg);
+
+  // Each commit closes every row, so every round opens its banks again
+  for (int unsigned round = 0; round < 6; round++) begin
+    if (round != 0) recommit(cfg);
+    faw_round(round, round < 2 || round[0], 12);
+  end
+
+  check_act_spacing(0);
+  check_max_latency();
+  check_counters();
+endtask
+
+// ===========================================================================
+// soft_srx_starve: a read waking a soft rank while the other is saturated
+// ===========================================================================
+// Map h2s2: rank 2 is select 0 and rank 3 select 1 of the soft window
+bit review_soft_quit;
+int unsigned review_soft_threads;
+
+// Row hits on row 0 of rank 3, one bank group a burst
+task automatic rank3_hits(int unsigned port);
+  review_soft_threads++;
+  while (!review_soft_quit) begin
+    if (port_pending(port) < PortOutstanding) begin
+      soft_read(port, id_t'($urandom_range(3)), soft_cell(port, 1, $urandom_range(3), 0, 0, 0),
+                8'd15, 3'd5, BurstIncr, 4'd0);
+    end else begin
+      @(posedge clk);
+    end
+  end
+  review_soft_threads--;
+endtask
+
+// Reads of the preloaded row 0 of a hard port, four lines at a time
+task automatic hard_hits(int unsigned port);
+  review_soft_threads++;
+  while (!review_soft_quit) begin
+    if (port_pending(port) < 4) read_line(port, 8'h11, port_cell(port, $urandom_range(7), $urandom_range(7), 0));
+    else @(posedge clk);
+  end
+  review_soft_threads--;
+endtask
+
+task automatic test_soft_srx_starve();
+  cfg_t         cfg;
+  longint       sre;
+  longint       srx;
+  longint       rd;
+  addr_t        wake;
+  int unsigned  cycles;
+  int unsigned  hard_cas;
+  int unsigned  rank3_cas;
+
+  cfg = soft_cfg("h2s2");
+  start_watchdog(200000);
+  bring_up(cfg);
+
+  // Contents
+  for (int bg = 0; bg < 4; bg++) begin
+    soft_write(6, 8'hF0, soft_cell(6, 1, bg, 0, 0, 0), 8'd15, 3'd5, BurstIncr, 1'b0, 4'd0);
+  end
+  wake = soft_cell(4, 0, 2, 1, 5, 3);
+  soft_write_line(4, 8'hF1, wake);
+  preload_all(1, 8);
+  axi_wait_all(20000);
+  if (!SelfRefresh) begin
+    test_fail("soft_srx_starve needs self-refresh, which this build does not have");
+    return;
+  end
+
+  // Rank 2 into self-refresh
+  cfg.pwr.sr_en[2] = 1'b1;
+  cfg.pwr.sr_idle  = 20'd64;
+  recommit(cfg);
+  wait_command(2, CmdSre, longint'(commit_lo), 4000, sre);
+  test_check(sre >= 0, "no SRE of rank 2 with SR_EN set and the rank idle");
+  if (sre < 0) return;
+
+  // Open hard reads and rank 3 saturated with row hits
+  review_soft_quit = 1'b0;
+  for (int p = 0; p < 4; p++) begin
+    fork
+      automatic int unsigned port = p;
+      hard_hits(port);
+    join_none
+  end
+  for (int p = 5; p < 8; p++) begin
+    fork
+      automatic int unsigned port = p;
+      rank3_hits(port);
+    join_none
+  end
+  repeat (1000) @(posedge clk);
+
+  // One line wakes rank 2, several times
+  for (int unsigned k = 0; k < 4; k++) begin
+    if (k != 0) begin
+      wait_command(2, CmdSre, srx, 4000, sre);
+      test_check(sre > srx, "no SRE of rank 2 after the last wake-up");
+      if (sre <= srx) break;
+    end
+    soft_read_line(4, 8'h31, wake);
+    wait_port_answered(4, 5000, "read waking rank 2", cycles);
+    srx = u_maint.first_after(2, CmdSrx, sre);
+    rd  = (srx >= 0) ? u_maint.first_after(2, CmdRd, srx) : -1;
+    test_check(srx >= 0 && rd >= 0, "no SRX and RD of rank 2 for the waking read");
+    if (srx < 0 || rd < 0) break;
+    hard_cas  = rank_cas_in(0, srx, rd) + rank_cas_in(1, srx, rd);
+    rank3_cas = rank_cas_in(3, srx, rd);
+    $display("soft_srx_starve: read answered after %0d cycles, SRX in cycle %0d, RD %0d cycles later",
+             cycles, srx, rd - srx);
+    $display("soft_srx_starve: between SRX and RD, %0d CAS of hard ranks and %0d of rank 3",
+             hard_cas, rank3_cas);
+  end
+  repeat (500) @(posedge clk);
+
+  review_soft_quit = 1'b1;
+  wait (review_soft_threads == 0);
+  axi_wait_all(20000);
+  check_max_latency();
+endtask
+
+// ===========================================================================
+// soft_hold_dep: same-line hazards under the target scheduler settings
+// ===========================================================================
+// A soft request must be answered within this many cycles. It is far above
+// AGE_CAP and tXSDLL, so only a request that never issues can reach it.
+localparam int unsigned HoldLimit = 5000;
+
+// The write has all its data in the controller once the last W beat is
+// accepted, so a read posted after that is younger in the pool
+task automatic wait_w_last(int unsigned port);
+  case (port)
+    6: @(posedge clk iff (axi_req[6].w_valid && axi_rsp[6].w_ready && axi_req[6].w.last));
+    default: @(posedge clk iff (axi_req[7].w_valid && axi_rsp[7].w_ready && axi_req[7].w.last));
+  endcase
+  repeat (2) @(posedge clk);
+endtask
+
+// Write of a line and, before its B, a read of the same line
+task automatic write_then_read(addr_t line, string what, inout int unsigned worst);
+  int unsigned cycles;
+  soft_write_line(6, 8'h21, line);
+  wait_w_last(6);
+  soft_read_line(6, 8'h22, line);
+  wait_port_answered(6, HoldLimit, what, cycles);
+  $display("soft_hold_dep: %s answered after %0d cycles", what, cycles);
+  if (cycles > worst) worst = cycles;
+endtask
+
+task automatic test_soft_hold_dep();
+  cfg_t        cfg;
+  longint      sre;
+  int unsigned cycles;
+  int unsigned worst;
+
+  cfg = soft_cfg("h3s1");
+  target_sched(cfg);
+  start_watchdog(200000);
+  bring_up(cfg);
+
+  // Write, then a read of the same line before the B
+  worst = 0;
+  for (int unsigned k = 0; k < 2; k++) begin
+    write_then_read(soft_cell(6, 0, k, k, k, 3 * k), $sformatf("write then read, awake %0d", k),
+                    worst);
+  end
+
+  // The same while rank 3 sleeps, so both wait for its exit
+  if (SelfRefresh) begin
+    cfg.pwr.sr_en[3] = 1'b1;
+    cfg.pwr.sr_idle  = 20'd32;
+    recommit(cfg);
+    for (int unsigned k = 0; k < 2; k++) begin
+      longint last;
+      last = u_maint.last_of(3, CmdSrx);
+      wait_command(3, CmdSre, last, 4000, sre);
+      test_check(sre > last, "no SRE of rank 3 before the write and read");
+      write_then_read(soft_cell(6, 0, k + 2, k, k + 4, 5 * k),
+                      $sformatf("write then read, asleep %0d", k), worst);
+    end
+  end
+  $display("soft_hold_dep: write then read of one line answered within %0d cycles", worst);
+
+  // Drain: reads of seven lines, then writes of the same lines and seven
+  // more, all while rank 3 waits for its self-refresh exit
+  if (SelfRefresh) begin
+    longint last;
+    last = u_maint.last_of(3, CmdSrx);
+    wait_command(3, CmdSre, last, 4000, sre);
+    test_check(sre > last, "no SRE of rank 3 before the drain case");
+    @(negedge clk);
+    for (int unsigned k = 0; k < 7; k++) soft_read_line(6, 8'h23, soft_cell(6, 0, k % 4, 1, 7, k));
+    for (int unsigned k = 0; k < 7; k++) soft_write_line(6, 8'h24, soft_cell(6, 0, k % 4, 1, 7, k));
+    for (int unsigned k = 0; k < 7; k++) soft_write_line(7, 8'h25, soft_cell(7, 0, k % 4, 2, 9, k));
+    wait_port_answered(6, HoldLimit, "reads and writes of seven lines in a drain", cycles);
+    $display("soft_hold_dep: drain case of port 6 answered after %0d cycles", cycles);
+    wait_port_answered(7, HoldLimit, "other writes of the drain", cycles);
+  end
+
+  axi_wait_all(20000);
+  check_counters();
+endtask
+// ===========================================================================
+// Scrub phase against other entries to a rank
+// ===========================================================================
+// Scrub ACT and RD of the latest scrub phase of a rank opened after a cycle
+function automatic void scrub_act_rd(int unsigned rank, longint after, output longint act,
+                                     output longint rd);
+  act = -1;
+  rd  = -1;
+  foreach (u_maint.scrub_events[rank][int'(CmdAct)][i]) begin
+    if (longint'(u_maint.scrub_events[rank][int'(CmdAct)][i]) > after) begin
+      act = longint'(u_maint.scrub_events[rank][int'(CmdAct)][i]);
+      break;
+    end
+  end
+  if (act < 0) return;
+  foreach (u_maint.scrub_events[rank][int'(CmdRd)][i]) begin
+    if (longint'(u_maint.scrub_events[rank][int'(CmdRd)][i]) > act) begin
+      rd = longint'(u_maint.scrub_events[rank][int'(CmdRd)][i]);
+      break;
+    end
+  end
+endfunction
+
+// Every scrub ACT of a rank must be followed by its scrub RD before any
+// PREA, REF or SRE of the rank
+function automatic int unsigned scrub_rows_closed(int unsigned rank);
+  int unsigned closed;
+  closed = 0;
+  foreach (u_maint.scrub_events[rank][int'(CmdAct)][i]) begin
+    longint act;
+    longint rd;
+    longint prea;
+    act  = longint'(u_maint.scrub_events[rank][int'(CmdAct)][i]);
+    scrub_act_rd(rank, act - 1, act, rd);
+    prea = u_maint.first_after(rank, CmdPrea, act - 1);
+    if (prea >= 0 && (rd < 0 || prea < rd)) begin
+      closed++;
+      if (closed <= 4) begin
+        test_fail($sformatf("rank %0d: PREA in cycle %0d closes the scrub row of the ACT in cycle %0d before its read",
+                            rank, prea, act));
+      end
+    end
+  end
+  return closed;
+endfunction
+
+// ===========================================================================
+// scrub_sr_entry: self-refresh entry due during a scrub line
+// ===========================================================================
+// The idle time of rank 3 is the time from its last normal command, so
+// SR_IDLE is set after each wake-up to end near the next scrub ACT, with an
+// offset swept over a few cycles around it.
+task automatic test_scrub_sr_entry();
+  cfg_t        cfg;
+  longint      frame;
+  longint      act;
+  longint      rd;
+  longint      last;
+  longint      sre;
+  int          index;
+  int unsigned reached;
+  addr_t       line;
+
+  cfg                = scrub_cfg("h3s1", 1024, 1);
+  cfg.pwr.pd_en[3]   = 1'b1;
+  cfg.pwr.pd_idle    = 16'd0;
+  cfg.pwr.sr_en[3]   = 1'b0;
+  cfg.pwr.sr_idle    = 20'd4096;
+  frame              = 8 * frame_window(cfg);
+  start_watchdog(400000);
+  if (!SelfRefresh || !ScrubEnable) begin
+    test_fail("scrub_sr_entry needs self-refresh and the scrubber");
+    return;
+  end
+  scrub_bring_up(cfg, 32);
+  line = soft_cell(6, 0, 1, 1, 3, 2);
+  soft_write_line(6, 8'h50, line);
+  axi_wait(6, 20000);
+  wait_scrub_phase(3, 2 * frame, index);
+  test_check(index >= 0, "no scrub phase of rank 3");
+  if (index < 0) return;
+
+  reached = 0;
+  for (int offset = -4; offset <= 4; offset++) begin
+    longint target;
+    longint expiry;
+    scrub_act_rd(3, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
+    if (act < 0) break;
+
+    // Wake-up and last command of the rank
+    soft_read_line(6, 8'h51, line);
+    axi_wait(6, 20000);
+    last   = u_maint.last_normal_of(3);
+    target = act;
+    while (target < last + 2000) target += frame;
+
+    // SR_IDLE + 4 cycles after the last command is the earliest entry
+    cfg.pwr.sr_en[3] = 1'b1;
+    cfg.pwr.sr_idle  = 20'(target + 1 + offset - last - 4);
+    recommit(cfg);
+    expiry = last + cfg.pwr.sr_idle + 4;
+    wait_until(target + 400);
+    scrub_act_rd(3, target - 200, act, rd);
+    sre = u_maint.first_after(3, CmdSre, last);
+    $display("scrub_sr_entry: offset %0d: SR_IDLE ends in cycle %0d, scrub ACT %0d, RD %0d, SRE %0d",
+             offset, expiry, act, rd, sre);
+    if (act >= 0 && expiry > act && (rd < 0 || expiry <= rd)) reached++;
+    cfg.pwr.sr_en[3] = 1'b0;
+    recommit(cfg);
+    wait_scrub_phase(3, 2 * frame, index);
+    if (index < 0) break;
+  end
+  $display("scrub_sr_entry: %0d runs with the idle time ending between a scrub ACT and its RD",
+           reached);
+  test_check(reached > 0, "no run had the idle time end between a scrub ACT and its RD");
+  void'(scrub_rows_closed(3));
+  scrub_restore();
+endtask
+
+// ===========================================================================
+// commit_scrub: a commit whose quiesce ends inside a scrub line
+// ===========================================================================
+// The first commit gives the time from the commit write to its PREA on rank
+// 0. Later commits start so that the PREA falls at a swept distance from the
+// next scrub ACT of rank 0.
+task automatic test_commit_scrub();
+  cfg_t        cfg;
+  longint      frame;
+  longint      act;
+  longint      rd;
+  longint      lead;
+  int          index;
+  int unsigned reached;
+
+  cfg   = scrub_cfg("h3s1", 1024, 1);
+  frame = 8 * frame_window(cfg);
+  start_watchdog(400000);
+  if (!ScrubEnable) begin
+    test_fail("commit_scrub needs the scrubber");
+    return;
+  end
+  scrub_bring_up(cfg, 32);
+  preload_all(1, 8);
+  start_background(8'b0011_1100, 1, 8);
+
+  // Lead of the commit's PREA
+  cfg.sched.qos_age = cfg.sched.qos_age + 1;
+  recommit(cfg);
+  lead = u_maint.first_after(0, CmdPrea, longint'(commit_lo) - 1) - longint'(commit_lo);
+  $display("commit_scrub: PREA of rank 0 %0d cycles after the commit write", lead);
+  test_check(lead > 0, "no PREA of rank 0 for the commit");
+  wait_scrub_phase(0, 2 * frame, index);
+  test_check(index >= 0, "no scrub phase of rank 0");
+  if (lead <= 0 || index < 0) begin
+    stop_background();
+    return;
+  end
+
+  reached = 0;
+  for (int offset = -6; offset <= 6; offset++) begin
+    longint target;
+    longint prea;
+    longint start;
+    scrub_act_rd(0, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
+    if (act < 0) break;
+    target = act;
+    while (target < longint'(now_cycle) + 2000) target += frame;
+    start = target + offset - lead;
+    wait_until(start);
+    cfg.sched.qos_age = cfg.sched.qos_age + 1;
+    recommit(cfg);
+    prea = u_maint.first_after(0, CmdPrea, start - 1);
+    scrub_act_rd(0, target - 200, act, rd);
+    $display("commit_scrub: offset %0d: commit PREA of rank 0 in cycle %0d, scrub ACT %0d, RD %0d",
+             offset, prea, act, rd);
+    if (act >= 0 && start + lead > act && (rd < 0 || start + lead <= rd)) reached++;
+    wait_scrub_phase(0, 2 * frame, index);
+    if (index < 0) break;
+  end
+  $display("commit_scrub: %0d commits timed between a scrub ACT and its RD", reached);
+  test_check(reached > 0, "no commit was timed between a scrub ACT and its RD");
+  stop_background();
+  void'(scrub_rows_closed(0));
+  scrub_restore();
+endtask
+
+// ===========================================================================
+// scrub_xsdll: scrub slot right after a self-refresh PHY master slot
+// ===========================================================================
+// With UPD_SLOT at W the update slot fills window 1, and the refresh slot of
+// rank 1 in window 2 follows it at once, with tXSDLL still running.
+task automatic test_scrub_xsdll();
+  cfg_t        cfg;
+  longint      frame;
+  longint      rise;
+  int          index;
+  int unsigned refs;
+  int unsigned zqcs;
+
+  cfg   = scrub_cfg("h3s1", 1024, 1);
+  cfg.refresh.upd_slot = 10'(frame_window(cfg));
+  frame = 8 * frame_window(cfg);
+  start_watchdog(400000);
+  check_frame_condition(cfg);
+  if (!SelfRefresh || !ScrubEnable) begin
+    test_fail("scrub_xsdll needs self-refresh and the scrubber");
+    return;
+  end
+  scrub_bring_up(cfg, 32);
+  preload_all(1, 8);
+  start_background(8'b0011_0011, 1, 8);
+  wait_until(now_cycle + frame);
+
+  for (int unsigned k = 0; k < 3; k++) begin
+    longint unsigned n;
+    dram_loc_t       loc;
+
+    // Correctable error in the next scrub line of rank 1
+    while (u_maint.in_scrub[1]) @(posedge clk);
+    n = u_maint.walk[1];
+    test_check(scrub_good[1].exists(n), "the next scrub line of rank 1 holds no known data");
+    if (!scrub_good[1].exists(n)) break;
+    loc = scrub_walk_line(1, n);
+    dram_poke(loc, flip_bit(scrub_good[1][n], 1, 5));
+    scrub_spoiled.push_back(loc);
+
+    phy_request(1'b1, 4'hF, 1'b1, 10, rise);
+    test_check(rise >= 0, "PHY master with self-refresh not acknowledged");
+    wait_scrub_phase(1, 2 * frame, index);
+    test_check(index >= 0, "no scrub phase of rank 1 after the PHY master");
+    if (index >= 0) begin
+      $display("scrub_xsdll: grant in cycle %0d, rank 1 scrub phase %0d to %0d, %0d reads, %0d writes",
+               rise, u_maint.scrub_phases[index].open, u_maint.scrub_phases[index].close,
+               u_maint.scrub_phases[index].reads, u_maint.scrub_phases[index].writes);
+    end
+    wait_until(now_cycle + frame);
+  end
+
+  // ZQCS in every second slot of each hard rank
+  wait_until(now_cycle + 2 * frame);
+  stop_background();
+  for (int r = 0; r < 3; r++) begin
+    refs = u_maint.commands(r, CmdRef);
+    zqcs = u_maint.commands(r, CmdZqcs);
+    $display("scrub_xsdll: rank %0d: %0d REF, %0d ZQCS", r, refs, zqcs);
+    test_check(zqcs + 1 >= refs / cfg.refresh.zq_interval, $sformatf(
+               "rank %0d has %0d ZQCS for %0d REF, interval %0d", r, zqcs, refs,
+               cfg.refresh.zq_interval));
+  end
+  void'(scrub_rows_closed(1));
+  scrub_restore();
+  check_max_latency();
+endtask
