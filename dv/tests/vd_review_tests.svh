@@ -289,14 +289,25 @@ task automatic wait_w_last(int unsigned port);
   repeat (2) @(posedge clk);
 endtask
 
-// Write of a line and, before its B, a read of the same line
-task automatic write_then_read(addr_t line, string what, inout int unsigned worst);
+// Write of a line and, before its B, a read of the same line. The case is
+// reached when the write's CAS comes after the read was accepted.
+task automatic write_then_read(addr_t line, string what, inout int unsigned worst,
+                               inout int unsigned reached);
   int unsigned cycles;
+  longint      posted;
+  longint      read_at;
+  longint      write_cas;
+  posted = longint'(now_cycle);
   soft_write_line(6, 8'h21, line);
   wait_w_last(6);
   soft_read_line(6, 8'h22, line);
+  @(posedge clk iff (axi_req[6].ar_valid && axi_rsp[6].ar_ready));
+  read_at = longint'(now_cycle);
   wait_port_answered(6, HoldLimit, what, cycles);
-  $display("soft_hold_dep: %s answered after %0d cycles", what, cycles);
+  write_cas = u_maint.first_after(3, CmdWr, posted);
+  $display("soft_hold_dep: %s answered after %0d cycles, write CAS %0d cycles after the read arrived",
+           what, cycles, write_cas - read_at);
+  if (write_cas > read_at) reached++;
   if (cycles > worst) worst = cycles;
 endtask
 
@@ -305,6 +316,7 @@ task automatic test_soft_hold_dep();
   longint      sre;
   int unsigned cycles;
   int unsigned worst;
+  int unsigned reached;
 
   cfg = soft_cfg("h3s1");
   target_sched(cfg);
@@ -312,10 +324,11 @@ task automatic test_soft_hold_dep();
   bring_up(cfg);
 
   // Write, then a read of the same line before the B
-  worst = 0;
+  worst   = 0;
+  reached = 0;
   for (int unsigned k = 0; k < 2; k++) begin
     write_then_read(soft_cell(6, 0, k, k, k, 3 * k), $sformatf("write then read, awake %0d", k),
-                    worst);
+                    worst, reached);
   end
 
   // The same while rank 3 sleeps, so both wait for its exit
@@ -329,10 +342,12 @@ task automatic test_soft_hold_dep();
       wait_command(3, CmdSre, last, 4000, sre);
       test_check(sre > last, "no SRE of rank 3 before the write and read");
       write_then_read(soft_cell(6, 0, k + 2, k, k + 4, 5 * k),
-                      $sformatf("write then read, asleep %0d", k), worst);
+                      $sformatf("write then read, asleep %0d", k), worst, reached);
     end
   end
-  $display("soft_hold_dep: write then read of one line answered within %0d cycles", worst);
+  $display("soft_hold_dep: write then read of one line answered within %0d cycles, %0d writes still waiting when the read arrived",
+           worst, reached);
+  test_check(reached > 0, "no write was still waiting when the read of its line arrived");
 
   // Drain: reads of seven lines, then writes of the same lines and seven
   // more, all while rank 3 waits for its self-refresh exit
@@ -402,9 +417,27 @@ endfunction
 // ===========================================================================
 // scrub_sr_entry: self-refresh entry due during a scrub line
 // ===========================================================================
-// The idle time of rank 3 is the time from its last normal command, so
-// SR_IDLE is set after each wake-up to end near the next scrub ACT, with an
-// offset swept over a few cycles around it.
+// Rank 3 must have had a REF since its last exit, or the entry waits for the
+// REF of a slot anyway. Reads every KeepAlive cycles keep the rank from
+// entering until a last read, timed so that SR_IDLE ends near the scrub ACT
+// of the next slot, with an offset swept over a few cycles around it.
+localparam int unsigned SrIdleCase = 1000;
+localparam int unsigned KeepAlive = 200;
+
+task automatic keep_rank3_awake(addr_t line, longint stop_at, inout longint delay);
+  while (longint'(now_cycle) + KeepAlive + delay < stop_at) begin
+    longint posted;
+    longint last;
+    @(negedge clk);
+    posted = longint'(now_cycle);
+    soft_read_line(6, 8'h51, line);
+    axi_wait(6, 20000);
+    last = u_maint.last_normal_of(3);
+    if (last > posted) delay = last - posted;
+    repeat (KeepAlive) @(posedge clk);
+  end
+endtask
+
 task automatic test_scrub_sr_entry();
   cfg_t        cfg;
   longint      frame;
@@ -412,17 +445,18 @@ task automatic test_scrub_sr_entry();
   longint      rd;
   longint      last;
   longint      sre;
+  longint      delay;
   int          index;
   int unsigned reached;
   addr_t       line;
 
-  cfg                = scrub_cfg("h3s1", 1024, 1);
-  cfg.pwr.pd_en[3]   = 1'b1;
-  cfg.pwr.pd_idle    = 16'd0;
-  cfg.pwr.sr_en[3]   = 1'b0;
-  cfg.pwr.sr_idle    = 20'd4096;
-  frame              = 8 * frame_window(cfg);
-  start_watchdog(400000);
+  cfg              = scrub_cfg("h3s1", 1024, 1);
+  cfg.pwr.pd_en[3] = 1'b1;
+  cfg.pwr.pd_idle  = 16'd0;
+  cfg.pwr.sr_en[3] = 1'b0;
+  cfg.pwr.sr_idle  = 20'(SrIdleCase);
+  frame            = 8 * frame_window(cfg);
+  start_watchdog(600000);
   if (!SelfRefresh || !ScrubEnable) begin
     test_fail("scrub_sr_entry needs self-refresh and the scrubber");
     return;
@@ -431,43 +465,55 @@ task automatic test_scrub_sr_entry();
   line = soft_cell(6, 0, 1, 1, 3, 2);
   soft_write_line(6, 8'h50, line);
   axi_wait(6, 20000);
-  wait_scrub_phase(3, 2 * frame, index);
-  test_check(index >= 0, "no scrub phase of rank 3");
-  if (index < 0) return;
-
+  delay   = 0;
   reached = 0;
   for (int offset = -4; offset <= 4; offset++) begin
     longint target;
     longint expiry;
-    scrub_act_rd(3, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
-    if (act < 0) break;
+    longint posted;
 
-    // Wake-up and last command of the rank
-    soft_read_line(6, 8'h51, line);
-    axi_wait(6, 20000);
-    last   = u_maint.last_normal_of(3);
-    target = act;
-    while (target < last + 2000) target += frame;
-
-    // SR_IDLE + 4 cycles after the last command is the earliest entry
-    cfg.pwr.sr_en[3] = 1'b1;
-    cfg.pwr.sr_idle  = 20'(target + 1 + offset - last - 4);
-    recommit(cfg);
-    expiry = last + cfg.pwr.sr_idle + 4;
-    wait_until(target + 400);
-    scrub_act_rd(3, target - 200, act, rd);
-    sre = u_maint.first_after(3, CmdSre, last);
-    $display("scrub_sr_entry: offset %0d: SR_IDLE ends in cycle %0d, scrub ACT %0d, RD %0d, SRE %0d",
-             offset, expiry, act, rd, sre);
-    if (act >= 0 && expiry > act && (rd < 0 || expiry <= rd)) reached++;
+    // Awake, with a REF after the last exit
     cfg.pwr.sr_en[3] = 1'b0;
     recommit(cfg);
     wait_scrub_phase(3, 2 * frame, index);
+    test_check(index >= 0, "no scrub phase of rank 3");
     if (index < 0) break;
+    scrub_act_rd(3, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
+    $display("scrub_sr_entry: offset %0d: scrub phase of rank 3 from cycle %0d, ACT %0d", offset,
+             u_maint.scrub_phases[index].open, act);
+    if (act < 0) break;
+    target = act;
+    while (target < longint'(now_cycle) + 3 * SrIdleCase) target += frame;
+
+    // Entry allowed, the rank kept busy up to the last read
+    cfg.pwr.sr_en[3] = 1'b1;
+    fork
+      recommit(cfg);
+      keep_rank3_awake(line, target - SrIdleCase, delay);
+    join
+    $display("scrub_sr_entry: offset %0d: target ACT %0d, read delay %0d, now %0d", offset, target,
+             delay, now_cycle);
+    wait_until(target + 1 + offset - SrIdleCase - 4 - delay);
+    @(negedge clk);
+    posted = longint'(now_cycle);
+    soft_read_line(6, 8'h52, line);
+    axi_wait(6, 20000);
+    last = u_maint.last_normal_of(3);
+    test_check(last > posted, "no command of rank 3 for the last read");
+    if (last > posted) delay = last - posted;
+    expiry = last + SrIdleCase + 4;
+    wait_until(target + 600);
+    scrub_act_rd(3, target - 200, act, rd);
+    sre = u_maint.first_after(3, CmdSre, last);
+    $display("scrub_sr_entry: offset %0d: idle from cycle %0d ends in %0d, scrub ACT %0d, RD %0d, SRE %0d",
+             offset, last, expiry, act, rd, sre);
+    if (act >= 0 && expiry > act && (rd < 0 || expiry <= rd)) reached++;
   end
   $display("scrub_sr_entry: %0d runs with the idle time ending between a scrub ACT and its RD",
            reached);
   test_check(reached > 0, "no run had the idle time end between a scrub ACT and its RD");
+  cfg.pwr.sr_en[3] = 1'b0;
+  recommit(cfg);
   void'(scrub_rows_closed(3));
   scrub_restore();
 endtask
@@ -475,66 +521,122 @@ endtask
 // ===========================================================================
 // commit_scrub: a commit whose quiesce ends inside a scrub line
 // ===========================================================================
-// The first commit gives the time from the commit write to its PREA on rank
-// 0. Later commits start so that the PREA falls at a swept distance from the
-// next scrub ACT of rank 0.
+// A first commit away from the slots gives the time from the commit write to
+// its PREA on rank 0. Later commits start so that this PREA falls at a swept
+// distance from the scrub ACT of rank 0. The ports are idle, which keeps that
+// time fixed.
+//
+// The maintenance monitor opens no scrub phase while it expects a commit, so
+// it is told of the commit only outside the cycles from the start of window
+// 0 to the opening of the phase. The commits change QOS_AGE alone, which no
+// maintenance rule depends on.
+task automatic commit_beside_scrub(cfg_t cfg, longint window, longint start,
+                                   output longint phase_open);
+  logic [31:0] status;
+  logic [31:0] irq_status;
+  bit          done;
+  bit          watching;
+  reg_write_t  now_list[$];
+  reg_write_t  new_list[$];
+
+  cfg_writes(active_cfg, now_list);
+  cfg_writes(cfg, new_list);
+  foreach (new_list[i]) begin
+    if (new_list[i].data != now_list[i].data) reg_write(new_list[i].addr, new_list[i].data);
+  end
+  wait_until(start);
+  u_maint.expect_cfg(cfg);
+  commit_lo  = now_cycle;
+  done       = 1'b0;
+  watching   = 1'b1;
+  phase_open = -1;
+  fork
+    begin
+      while (longint'(now_cycle) < window - 1 && !done) @(posedge clk);
+      if (!done) begin
+        u_maint.cancel_cfg();
+        while (!(u_maint.in_scrub[0] && u_maint.phase_index[0] >= 0
+                 && longint'(u_maint.scrub_phases[u_maint.phase_index[0]].open) >= window)
+               && longint'(now_cycle) < window + 80) begin
+          @(posedge clk);
+        end
+        if (u_maint.in_scrub[0]) begin
+          phase_open = longint'(u_maint.scrub_phases[u_maint.phase_index[0]].open);
+        end
+        if (!done) u_maint.expect_cfg(cfg);
+      end
+      watching = 1'b0;
+    end
+  join_none
+  reg_write(RegCtrl, 32'(1) << CtrlCommit);
+  for (int unsigned i = 0; i < 2000; i++) begin
+    reg_read(RegStatus, status);
+    if (!status[0]) break;
+    if (i == 1999) test_fail("commit still busy");
+  end
+  done      = 1'b1;
+  commit_hi = now_cycle;
+  wait (!watching);
+  active_cfg = cfg;
+  u_sb.model.set_cfg(cfg);
+  u_bound.reconfigure(cfg);
+  u_maint.set_cfg(cfg, commit_lo, commit_hi);
+  u_pwr.set_cfg(cfg);
+  test_check(commit_code_e'(status[7:4]) == CommitOk, $sformatf(
+             "commit beside a scrub line returned code %0d", status[7:4]));
+  reg_read(RegIrqStatus, irq_status);
+  test_check(irq_status[IrqCommit], "IRQ_STATUS.COMMIT not set at the end of a commit");
+  reg_write(RegIrqStatus, 32'(1) << IrqCommit);
+endtask
+
 task automatic test_commit_scrub();
   cfg_t        cfg;
-  longint      frame;
   longint      act;
   longint      rd;
   longint      lead;
-  int          index;
+  longint      spread;
+  longint      window;
+  longint      phase_open;
   int unsigned reached;
 
-  cfg   = scrub_cfg("h3s1", 1024, 1);
-  frame = 8 * frame_window(cfg);
+  cfg = scrub_cfg("h3s1", 1024, 1);
   start_watchdog(400000);
   if (!ScrubEnable) begin
     test_fail("commit_scrub needs the scrubber");
     return;
   end
   scrub_bring_up(cfg, 32);
-  preload_all(1, 8);
-  start_background(8'b0011_1100, 1, 8);
 
-  // Lead of the commit's PREA
+  // Lead of the commit's PREA, after the update slot of window 1
+  window = next_window(1, now_cycle + 200, spread);
   cfg.sched.qos_age = cfg.sched.qos_age + 1;
-  recommit(cfg);
+  commit_beside_scrub(cfg, window + frame_window(cfg), window + 500, phase_open);
   lead = u_maint.first_after(0, CmdPrea, longint'(commit_lo) - 1) - longint'(commit_lo);
   $display("commit_scrub: PREA of rank 0 %0d cycles after the commit write", lead);
-  test_check(lead > 0, "no PREA of rank 0 for the commit");
-  wait_scrub_phase(0, 2 * frame, index);
-  test_check(index >= 0, "no scrub phase of rank 0");
-  if (lead <= 0 || index < 0) begin
-    stop_background();
-    return;
-  end
+  test_check(lead > 0 && lead < frame_window(cfg), "no PREA of rank 0 for the commit");
+  if (lead <= 0 || lead >= frame_window(cfg)) return;
 
+  // The scrub ACT of rank 0 comes a few cycles after its slot's PREA
   reached = 0;
-  for (int offset = -6; offset <= 6; offset++) begin
-    longint target;
-    longint prea;
+  for (int offset = 0; offset <= 24; offset += 2) begin
     longint start;
-    scrub_act_rd(0, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
-    if (act < 0) break;
-    target = act;
-    while (target < longint'(now_cycle) + 2000) target += frame;
-    start = target + offset - lead;
-    wait_until(start);
+    longint prea;
+    window = next_window(0, now_cycle + lead + 200, spread);
+    start  = window + offset - lead;
     cfg.sched.qos_age = cfg.sched.qos_age + 1;
-    recommit(cfg);
-    prea = u_maint.first_after(0, CmdPrea, start - 1);
-    scrub_act_rd(0, target - 200, act, rd);
-    $display("commit_scrub: offset %0d: commit PREA of rank 0 in cycle %0d, scrub ACT %0d, RD %0d",
-             offset, prea, act, rd);
-    if (act >= 0 && start + lead > act && (rd < 0 || start + lead <= rd)) reached++;
-    wait_scrub_phase(0, 2 * frame, index);
-    if (index < 0) break;
+    commit_beside_scrub(cfg, window, start, phase_open);
+    scrub_act_rd(0, window - 1, act, rd);
+    prea = u_maint.first_after(0, CmdPrea, longint'(commit_lo) - 1);
+    $display("commit_scrub: offset %0d: window %0d, commit %0d to %0d, phase %0d, scrub ACT %0d, RD %0d, first PREA %0d",
+             offset, window, commit_lo, commit_hi, phase_open, act, rd, prea);
+    $display("commit_scrub: rank 0 commands: %s", u_maint.commands_in(0, window - 20, window + 60));
+    if (act >= 0 && longint'(commit_lo) + lead > act && (rd < 0 || longint'(commit_lo) + lead <= rd))
+      reached++;
+    if (prea >= 0 && prea < window) lead = prea - longint'(commit_lo);
   end
-  $display("commit_scrub: %0d commits timed between a scrub ACT and its RD", reached);
+  $display("commit_scrub: %0d commits timed to end their quiesce between a scrub ACT and its RD",
+           reached);
   test_check(reached > 0, "no commit was timed between a scrub ACT and its RD");
-  stop_background();
   void'(scrub_rows_closed(0));
   scrub_restore();
 endtask
@@ -543,7 +645,10 @@ endtask
 // scrub_xsdll: scrub slot right after a self-refresh PHY master slot
 // ===========================================================================
 // With UPD_SLOT at W the update slot fills window 1, and the refresh slot of
-// rank 1 in window 2 follows it at once, with tXSDLL still running.
+// rank 1 in window 2 follows it at once. The PHY drops its request a few
+// cycles before the slot must withdraw the acknowledge, about 24 cycles
+// after the slot opens, so the SRX comes just over X_upd cycles before the
+// slot ends and tXSDLL runs on into the refresh slot of rank 1.
 task automatic test_scrub_xsdll();
   cfg_t        cfg;
   longint      frame;
@@ -551,9 +656,13 @@ task automatic test_scrub_xsdll();
   int          index;
   int unsigned refs;
   int unsigned zqcs;
+  int unsigned hold;
+  int unsigned reached;
 
-  cfg   = scrub_cfg("h3s1", 1024, 1);
+  reached              = 0;
+  cfg                  = scrub_cfg("h3s1", 1000, 1);
   cfg.refresh.upd_slot = 10'(frame_window(cfg));
+  hold                 = update_slot_len(cfg) - update_sr_exit(cfg) - 24;
   frame = 8 * frame_window(cfg);
   start_watchdog(400000);
   check_frame_condition(cfg);
@@ -562,7 +671,8 @@ task automatic test_scrub_xsdll();
     return;
   end
   scrub_bring_up(cfg, 32);
-  preload_all(1, 8);
+  for (int p = 0; p < 6; p++) if (active_cfg.port[p].rank != 1) preload(p, 1, 8);
+  axi_wait_all(20000);
   start_background(8'b0011_0011, 1, 8);
   wait_until(now_cycle + frame);
 
@@ -573,23 +683,32 @@ task automatic test_scrub_xsdll();
     // Correctable error in the next scrub line of rank 1
     while (u_maint.in_scrub[1]) @(posedge clk);
     n = u_maint.walk[1];
-    test_check(scrub_good[1].exists(n), "the next scrub line of rank 1 holds no known data");
+    test_check(scrub_good[1].exists(n), "the next scrub line of rank 1 was not written");
     if (!scrub_good[1].exists(n)) break;
     loc = scrub_walk_line(1, n);
-    dram_poke(loc, flip_bit(scrub_good[1][n], 1, 5));
+    dram_poke(loc, flip_bit(dram_peek(loc), 1, 5));
     scrub_spoiled.push_back(loc);
 
-    phy_request(1'b1, 4'hF, 1'b1, 10, rise);
+    phy_request(1'b1, 4'hF, 1'b1, hold, rise);
     test_check(rise >= 0, "PHY master with self-refresh not acknowledged");
     wait_scrub_phase(1, 2 * frame, index);
     test_check(index >= 0, "no scrub phase of rank 1 after the PHY master");
     if (index >= 0) begin
-      $display("scrub_xsdll: grant in cycle %0d, rank 1 scrub phase %0d to %0d, %0d reads, %0d writes",
-               rise, u_maint.scrub_phases[index].open, u_maint.scrub_phases[index].close,
-               u_maint.scrub_phases[index].reads, u_maint.scrub_phases[index].writes);
+      longint srx;
+      longint act;
+      longint rd;
+      srx = u_maint.last_of(1, CmdSrx);
+      scrub_act_rd(1, longint'(u_maint.scrub_phases[index].open) - 1, act, rd);
+      $display("scrub_xsdll: grant in cycle %0d, SRX %0d, rank 1 scrub phase %0d to %0d, ACT %0d, RD %0d, %0d writes",
+               rise, srx, u_maint.scrub_phases[index].open, u_maint.scrub_phases[index].close, act,
+               rd, u_maint.scrub_phases[index].writes);
+      if (srx >= 0 && act >= 0 && 4 * (act - srx) < active_cfg.timing.xsdll) reached++;
     end
     wait_until(now_cycle + frame);
   end
+
+  $display("scrub_xsdll: %0d scrub ACTs of rank 1 inside tXSDLL of the PHY master's SRX", reached);
+  test_check(reached > 0, "no scrub ACT of rank 1 came inside tXSDLL of an SRX");
 
   // ZQCS in every second slot of each hard rank
   wait_until(now_cycle + 2 * frame);
