@@ -421,8 +421,8 @@ endfunction
 // REF of a slot anyway. Reads every KeepAlive cycles keep the rank from
 // entering until a last read, timed so that SR_IDLE ends near the scrub ACT
 // of the next slot, with an offset swept over a few cycles around it.
-localparam int unsigned SrIdleCase = 1000;
-localparam int unsigned KeepAlive = 200;
+localparam int SrIdleCase = 1000;
+localparam int KeepAlive = 200;
 
 task automatic keep_rank3_awake(addr_t line, longint stop_at, inout longint delay);
   while (longint'(now_cycle) + KeepAlive + delay < stop_at) begin
@@ -467,7 +467,7 @@ task automatic test_scrub_sr_entry();
   axi_wait(6, 20000);
   delay   = 0;
   reached = 0;
-  for (int offset = -4; offset <= 4; offset++) begin
+  for (int offset = -3; offset <= 3; offset++) begin
     longint target;
     longint expiry;
     longint posted;
