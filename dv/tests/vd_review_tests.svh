@@ -419,8 +419,10 @@ endfunction
 // ===========================================================================
 // Rank 3 must have had a REF since its last exit, or the entry waits for the
 // REF of a slot anyway. Reads every KeepAlive cycles keep the rank from
-// entering until a last read, timed so that SR_IDLE ends near the scrub ACT
-// of the next slot, with an offset swept over a few cycles around it.
+// entering until a last read, timed so that SR_IDLE, counted from the last
+// command that is not the scrubber's, ends near the scrub ACT of the next
+// slot, with an offset swept over a few cycles around it. The entry itself
+// is only reported, because idle time may also restart at scrub commands.
 localparam int SrIdleCase = 1000;
 localparam int KeepAlive = 200;
 
@@ -502,11 +504,9 @@ task automatic test_scrub_sr_entry();
     test_check(last > posted, "no command of rank 3 for the last read");
     if (last > posted) delay = last - posted;
     expiry = last + SrIdleCase + 4;
-    wait_until(target + 600);
+    wait_until(target + SrIdleCase + 800);
     scrub_act_rd(3, target - 200, act, rd);
     sre = u_maint.first_after(3, CmdSre, last);
-    $display("scrub_sr_entry: offset %0d: idle from cycle %0d ends in %0d, scrub ACT %0d, RD %0d, SRE %0d",
-             offset, last, expiry, act, rd, sre);
     if (act >= 0 && expiry > act && (rd < 0 || expiry <= rd)) reached++;
   end
   $display("scrub_sr_entry: %0d runs with the idle time ending between a scrub ACT and its RD",
@@ -618,7 +618,7 @@ task automatic test_commit_scrub();
 
   // The scrub ACT of rank 0 comes a few cycles after its slot's PREA
   reached = 0;
-  for (int offset = 0; offset <= 24; offset += 2) begin
+  for (int offset = 0; offset <= 12; offset++) begin
     longint start;
     longint prea;
     window = next_window(0, now_cycle + lead + 200, spread);
@@ -638,6 +638,16 @@ task automatic test_commit_scrub();
            reached);
   test_check(reached > 0, "no commit was timed between a scrub ACT and its RD");
   void'(scrub_rows_closed(0));
+
+  // The slot holds the rank, so its PREA is the only one of the phase
+  foreach (u_maint.scrub_phases[k]) begin
+    scrub_phase_t ph;
+    ph = u_maint.scrub_phases[k];
+    if (ph.rank != 0 || ph.close == 0) continue;
+    test_check(u_maint.count_in(0, CmdPrea, longint'(ph.open) + 1, longint'(ph.close)) == 0,
+               $sformatf("PREA of rank 0 inside its scrub phase of cycles %0d to %0d:%s", ph.open,
+                         ph.close, u_maint.commands_in(0, ph.open, ph.close)));
+  end
   scrub_restore();
 endtask
 
