@@ -527,9 +527,9 @@ endtask
 // time fixed.
 //
 // The maintenance monitor opens no scrub phase while it expects a commit, so
-// it is told of the commit only outside the cycles from the start of window
-// 0 to the opening of the phase. The commits change QOS_AGE alone, which no
-// maintenance rule depends on.
+// it is told of the commit only outside the cycles from the start of the
+// slot in window 0 to the opening of the phase. The commits change QOS_AGE
+// alone, which no maintenance rule depends on.
 task automatic commit_beside_scrub(cfg_t cfg, longint window, longint start,
                                    output longint phase_open);
   logic [31:0] status;
@@ -552,7 +552,7 @@ task automatic commit_beside_scrub(cfg_t cfg, longint window, longint start,
   phase_open = -1;
   fork
     begin
-      while (longint'(now_cycle) < window - 1 && !done) @(posedge clk);
+      while (longint'(now_cycle) < window + 1 && !done) @(posedge clk);
       if (!done) begin
         u_maint.cancel_cfg();
         while (!(u_maint.in_scrub[0] && u_maint.phase_index[0] >= 0
