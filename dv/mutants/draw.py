@@ -48,7 +48,14 @@ def candidate_lines(units):
     lines = []
     for unit in units:
         for path in sorted(ROOT.glob(f"rtl/{unit}*.sv")):
+            depth = 0
             for number, text in enumerate(path.read_text().splitlines(), 1):
+                # Lines of an assertion macro call are checks, not logic
+                if depth > 0 or re.search(r"`VD_(ASSERT|COVER)", text):
+                    call = text[text.find("`VD_"):] if depth == 0 else text
+                    depth += call.count("(") - call.count(")")
+                    depth = max(depth, 0)
+                    continue
                 if not text.strip() or SKIP.search(text):
                     continue
                 if mutate(text) not in (None, text):
