@@ -2067,7 +2067,8 @@ per rank below.
    * - scrub_busy[r]
      - scrubber
      - High from the cycle after scrub_start[r] until the cycle after the
-       scrubber's last command of the slot is decided
+       scrubber's last command of the slot is decided, and low again before
+       the slot ends
    * - scrub_stop[r]
      - refresh unit
      - High in the last S_stop cycles of the slot, during which the
@@ -2075,7 +2076,17 @@ per rank below.
 
 The REF request follows in the cycle after scrub_busy[r] is first seen low
 after the start. A rank in its own self-refresh when its PREA is completed
-has no scrub phase.
+has no scrub phase. Neither has a rank whose tXSDLL after its last SRX still
+runs when the PREA is decided, because T_line does not include a read held
+for tXSDLL. The controller counts ceil(tXSDLL / 4) + 1 cycles from the
+decision of every SRX of the rank for this purpose.
+
+From scrub_start[r] until scrub_busy[r] falls, only the scrubber's commands
+are decided on the rank. The rank stays held and its refresh request shows
+no command, so power-down and self-refresh entries stay out of the phase
+like out of any other hold (sections 14.4 and 14.5). Requests of the init
+player and the commit for the rank wait until the phase has ended, so a
+commit PREA never closes a row between a scrub ACT and its RD.
 
 The slot of a hard rank r lasts exactly T_slot(r) cycles, whether or not it
 carries a ZQCS or scrub lines. None of the rank's normal commands is decided
@@ -2094,6 +2105,7 @@ command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
    S_stop    = ceil((T_line + max(tRFC, 8)
                      + ZQ_EN (tZQCS + W_pa)) / 4) + 2                cycles
+   D_abort   = floor((max(tRCD, 8) + (R - 1) T_turn + Q_rd) / 4)    cycles
 
 with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
 time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
@@ -2103,7 +2115,10 @@ nCK of the scrub term cover the request pipeline from the PREA to the first
 ACT and from the last PRE to the REF. A line whose ACT is decided in the first
 cycle of scrub_stop still has its PRE, the REF, tRFC and the ZQCS inside the
 slot, so every programmed line runs even when the PREA waits the whole
-T_close. A commit for which ceil(N_slot / 4) +
+T_close. A read that is held longer than T_line allows is dropped at the
+abort point, D_abort cycles after scrub_stop[r] rises (section 15.1). A read
+decided by then still has its data, rewrite, PRE, REF, tRFC and ZQCS inside
+the slot. A commit for which ceil(N_slot / 4) +
 PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
 8.4), so the cut to W applies only in the six cycles after a commit.
 
@@ -2112,7 +2127,8 @@ holds the rank only from its first cycle until its last command is decided.
 Each soft rank has a refresh credit, which is zero while REF_EN is clear, the
 rank is hard or its CKE_LOW bit is set. The credit rises by one at the start
 of the rank's own window (2k for rank k) and falls by one with every REF of
-its refresh slots. A soft rank in its own self-refresh refreshes itself, so
+its refresh slots that is placed on the DFI. A REF completed without a
+command leaves the credit unchanged. A soft rank in its own self-refresh refreshes itself, so
 its credit stands still there and it takes no slot. Otherwise a soft rank
 wants a refresh in a window when its credit, counting this window, is at
 least 8, or when the rank is not busy and the credit is above -8. A soft rank
@@ -2236,7 +2252,9 @@ REF itself.
 The rank stays in self-refresh for at least tCKESR and while SR_REQ[r] or
 SR_EN[r] is set. It leaves with SRX when both are clear, when the rank
 becomes hard, or when work or a command other than PREA, REF, ZQCS, SRE or
-SRX must go to it. Requests of refresh and update slots for these five
+SRX must go to it. Like the PDE, no command of the entry is decided while a
+slot, the init player or a commit holds the rank, nor in the first cycle of
+such a hold. A refresh slot holds the rank through its scrub phase. Requests of refresh and update slots for these five
 commands are completed without a command while the rank is in its own
 self-refresh. After an SRX no read of the rank, normal or RMW, is on the DFI
 before tXSDLL, and no other command before tXS. Hard ranks enter
@@ -2319,6 +2337,9 @@ this section are as follows.
    * - S_stop
      - 332 cycles
      - Scrub stop with ZQ_EN set (295 with ZQ_EN clear)
+   * - D_abort
+     - 58 cycles
+     - Scrub read abort after the stop point
    * - D_upd
      - 14 cycles
      - Update slot drain
@@ -2378,7 +2399,7 @@ the arbiter.
      - From cycle t + max(2, floor((p + tRCD) / 4) - 1), with t the decision
        cycle and p the phase of the ACT
      - Held like any read during read latency learning and recovery
-       (section 9.5)
+       (section 9.5), and dropped at the abort point
    * - WR
      - Once the read's line has been decoded with at least one corrected beat
        and no uncorrectable beat
@@ -2394,6 +2415,13 @@ still end inside the slot. A line starts when its ACT is decided, and the ACT
 of the last line can be decided in the cycle in which the stop point is
 reached. A started line always runs to its PRE. The REF of the slot follows
 the PRE of the last line.
+
+The abort point comes D_abort cycles after scrub_stop[r] rises (section 14.2).
+A line whose RD has not been decided by then, because the read is held for
+read latency learning, a recovery or tXSDLL, drops its RD and offers its PRE
+at once. That PRE ends the scrub phase, and the line is read again in the
+rank's next slot. Note that a line whose ACT is decided late in the stop
+window and whose read meets the longest level 2 wait can also lose its RD.
 
 Scrub CAS commands carry no port. They count in PERF_BUSYr and not in
 PERF_LINESp (section 8.8).
@@ -2419,8 +2447,11 @@ at most CL + 3 + (R - 1) T_turn + Q_wr after that. The PRE becomes legal
 4 + tWR after the rewrite's data starts. For DDR4-3200 with R = 4 and the DFI
 values of section 12.6, T_line is 612 nCK (153 cycles).
 
-T_line does not cover a scrub read held by read latency learning or by a
-recovery from a loss of read synchronisation (section 9.5).
+T_line does not cover a scrub read held by read latency learning, by a
+recovery from a loss of read synchronisation (section 9.5) or by tXSDLL.
+Such a read is dropped at the abort point of section 15.1, and a slot that
+begins while tXSDLL runs has no scrub phase, so the REF, tRFC and the ZQCS
+still end inside the slot.
 
 15.3 Outcomes
 -------------
@@ -2449,6 +2480,9 @@ the event.
    * - Lost to a loss of read synchronisation (section 9.6)
      - Unchanged, no WR
      - None beyond the loss itself
+   * - Dropped at the abort point (section 15.1)
+     - Unchanged, no RD and no WR
+     - None
 
 With ECC.ECC_EN clear no error is found and no line is rewritten.
 
@@ -2465,8 +2499,16 @@ slot's PREA and its REF. A port write decided before the slot has its data
 in the DRAM before the PREA, because the PREA waits for tWR. A port write
 decided after the slot overwrites the rewritten line like any later write.
 
-On a hard rank the scrub runs inside the fixed slot, which T_line sizes, so
-it adds nothing to the latency bound beyond the refresh term of section 12.5.
+On a hard rank the scrub runs inside the fixed slot, which T_line sizes. Each
+programmed line lengthens T_slot(r) by ceil((T_line + 16) / 4) cycles at
+most, and the refresh term T_ref of section 12.5 and every complete hard
+bound grow with it. With the DDR4-3200 set and ZQ_EN set, one line makes
+T_slot(r) 361 cycles instead of 204, or 374 instead of 217 with PD_EN set, so
+every complete hard bound of section 12.6 grows by 157 cycles. The
+requirement that the patrol scrubber yields to hard traffic is met in the
+sense that scrub commands of a hard rank run only inside that rank's own
+refresh slot, and those of other ranks take part in level 2 like their
+normal commands.
 On a soft rank the slot, and the scrub with it, is postponed while the rank
 is busy (section 14.2). Scrub reads of a soft rank therefore wait for port
 traffic, except in a slot that the refresh credit forces, where they hold the
@@ -2480,7 +2522,8 @@ sets to zero and a commit leaves unchanged. The index holds the bank group in
 bits 1:0, the bank in bits 3:2, the line column in bits 10:4 and the row in
 bits 27:11, so consecutive lines of a slot are in different bank groups. The
 index advances by one with the PRE of every started line, including a line
-whose read was lost, and wraps from the last line of the rank to line 0. A
+whose read was lost, and wraps from the last line of the rank to line 0. It
+stays on a line whose RD was dropped at the abort point. A
 full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
 
 16 Soft scheduler

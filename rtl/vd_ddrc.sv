@@ -324,6 +324,7 @@ module vd_ddrc
   maint_req_t [NumRanks-1:0]     ref_maint;
   logic [NumRanks-1:0]           ref_hold;
   logic [NumRanks-1:0]           ref_ack;
+  logic [NumRanks-1:0]           ref_issued;
   logic [NumRanks:0]             ref_slot;
   logic                          ref_idle;
   logic                          ref_ctrlupd_req;
@@ -331,6 +332,7 @@ module vd_ddrc
   logic                          ref_phymstr_ack;
   logic [NumRanks-1:0]           ref_hold_next;
   logic [NumRanks-1:0]           rank_self;
+  logic [NumRanks-1:0]           rank_xsdll;
   logic                          lp_active;
 
   always_comb begin
@@ -347,10 +349,12 @@ module vd_ddrc
     .cfg_i        (ref_cfg),
     .maint_o      (ref_maint),
     .maint_ack_i  (ref_ack),
+    .ref_issued_i (ref_issued),
     .hold_o       (ref_hold),
     .hold_next_o  (ref_hold_next),
     .soft_busy_i  (soft_busy),
     .self_i       (rank_self),
+    .xsdll_i      (rank_xsdll),
     .lp_active_i  (lp_active),
     .rank_down_i  (rank_down),
     .scrub_start_o(scrub_start),
@@ -396,8 +400,10 @@ module vd_ddrc
     .ref_maint_i     (ref_maint),
     .ref_hold_i      (ref_hold),
     .ref_ack_o       (ref_ack),
+    .ref_issued_o    (ref_issued),
     .upd_open_i      (ref_slot[NumRanks]),
     .hold_next_i     (ref_hold_next | csr_hold_next),
+    .scrub_i         (scrub_start | scrub_busy),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -412,7 +418,8 @@ module vd_ddrc
     .lp_ctrl_ack_i   (dfi_i.lp_ctrl_ack),
     .lp_active_o     (lp_active),
     .low_o           (rank_low),
-    .self_o          (rank_self)
+    .self_o          (rank_self),
+    .xsdll_o         (rank_xsdll)
   );
 
   vd_arb u_arb (

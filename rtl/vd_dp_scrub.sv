@@ -12,7 +12,7 @@ module vd_dp_scrub
     input logic rst_ni,
 
     /* verilator lint_off UNUSEDSIGNAL */
-    // Only tRCD and the scrub count of the active configuration are read
+    // Only the timing set and the scrub count are read
     input vd_reg_pkg::cfg_t cfg_i,
     // Tags, ids and addresses of decided commands are not needed here
     input issue_t           cas_issue_i,
@@ -122,6 +122,41 @@ module vd_dp_scrub
   assign line_o = line_q;
 
   // ===========================================================================
+  // Abort point
+  // ===========================================================================
+  // A read still undecided this many cycles after scrub_stop rises is
+  // dropped. The delay is the tRCD and level 2 wait of a read that T_line
+  // holds, so a read decided by then still has its data, rewrite, PRE, REF,
+  // tRFC and ZQCS inside the slot.
+  typedef vd_reg_pkg::slot_nck_t slot_nck_t;
+
+  slot_nck_t                 q_rd_q;
+  slot_nck_t                 q_wr_q;
+  slot_nck_t                 turn_q;
+  slot_nck_t                 read_nck_q;
+  logic      [WaitWidth-1:0] abort_delay_q;
+  logic      [WaitWidth-1:0] stop_run_q;
+  logic                      aborting;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      q_rd_q        <= '0;
+      q_wr_q        <= '0;
+      turn_q        <= '0;
+      read_nck_q    <= '0;
+      abort_delay_q <= '0;
+    end else begin
+      q_rd_q        <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
+      q_wr_q        <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
+      turn_q        <= vd_reg_pkg::slot_turn(cfg_i.timing, q_rd_q, q_wr_q);
+      read_nck_q    <= vd_reg_pkg::slot_max(slot_nck_t'(cfg_i.timing.rcd), slot_nck_t'(8))
+                       + slot_nck_t'(NumRanks - 1) * turn_q + q_rd_q;
+      abort_delay_q <= ((read_nck_q >> 2) > slot_nck_t'({WaitWidth{1'b1}})) ? '1
+                       : WaitWidth'(read_nck_q >> 2);
+    end
+  end
+
+  // ===========================================================================
   // Line sequence
   // ===========================================================================
   scrub_state_e                                state_q;
@@ -139,21 +174,27 @@ module vd_dp_scrub
   logic                                        stopping;
   logic                                        stop_q;
   logic                                        act_shown_q;
+  logic                                        rd_shown_q;
+  logic                                        drop_q;
+  logic                                        drop_d;
   logic                                        last_pre;
 
   // Whole cycles from the ACT's own phase to tRCD. The read is offered one
   // cycle before that, because the arbiter registers candidates.
   assign rcd_cycles = WaitWidth'((9'(act_phase_q) + 9'(cfg_i.timing.rcd)) >> 2);
   assign stopping   = stop_i[rank_q];
+  assign aborting   = stopping && (stop_run_q >= abort_delay_q);
 
   // The PRE decided in the previous cycle ends the slot's scrub
-  assign last_pre   = (state_q == ScrubPre) && pre_q && (left_q == CountWidth'(1) || stop_q);
+  assign last_pre   = (state_q == ScrubPre) && pre_q
+                      && (left_q == CountWidth'(1) || stop_q || drop_q);
 
   always_comb begin
     state_d   = state_q;
     rank_d    = rank_q;
     left_d    = left_q;
     wait_d    = wait_q;
+    drop_d    = drop_q;
     walk_step = 1'b0;
 
     unique case (state_q)
@@ -162,6 +203,7 @@ module vd_dp_scrub
           state_d = ScrubAct;
           rank_d  = start_rank;
           left_d  = cfg_i.refresh.scrub_count;
+          drop_d  = 1'b0;
         end
       end
 
@@ -175,15 +217,23 @@ module vd_dp_scrub
           state_d = ScrubIdle;
         end
       end
+      // Past the abort point the line closes without its read, and the walk
+      // stays on it for the next slot
       ScrubRcd: begin
         wait_d = wait_q - WaitWidth'(1);
-        if (wait_q <= WaitWidth'(1)) begin
+        if (aborting) begin
+          state_d = ScrubPre;
+          drop_d  = 1'b1;
+        end else if (wait_q <= WaitWidth'(1)) begin
           state_d = ScrubRead;
         end
       end
       ScrubRead: begin
         if (rd_q) begin
           state_d = ScrubData;
+        end else if (aborting && !rd_shown_q) begin
+          state_d = ScrubPre;
+          drop_d  = 1'b1;
         end
       end
       ScrubData: begin
@@ -198,7 +248,7 @@ module vd_dp_scrub
       end
       ScrubPre: begin
         if (pre_q) begin
-          walk_step = 1'b1;
+          walk_step = !drop_q;
           left_d    = left_q - CountWidth'(1);
           state_d   = last_pre ? ScrubIdle : ScrubAct;
         end
@@ -222,6 +272,9 @@ module vd_dp_scrub
       walk_q      <= '0;
       stop_q      <= 1'b0;
       act_shown_q <= 1'b0;
+      rd_shown_q  <= 1'b0;
+      drop_q      <= 1'b0;
+      stop_run_q  <= '0;
     end else begin
       state_q     <= state_d;
       rank_q      <= rank_d;
@@ -229,6 +282,13 @@ module vd_dp_scrub
       wait_q      <= wait_d;
       stop_q      <= stopping;
       act_shown_q <= pa_o.valid && pa_o.cmd == CmdAct;
+      rd_shown_q  <= cas_o.valid && cas_o.cmd == CmdRd;
+      drop_q      <= drop_d;
+      if (|start_i || !stopping) begin
+        stop_run_q <= '0;
+      end else if (stop_run_q != '1) begin
+        stop_run_q <= stop_run_q + WaitWidth'(1);
+      end
       if (walk_step) begin
         walk_q[rank_q] <= walk_d;
       end
@@ -277,7 +337,7 @@ module vd_dp_scrub
     if (pre_q || act_q || (pa_q.cmd == CmdAct && stop_i[pa_q.rank])) begin
       pa_o.valid = 1'b0;
     end
-    if (rd_q || wr_q) begin
+    if (rd_q || wr_q || (cas_q.cmd == CmdRd && aborting)) begin
       cas_o.valid = 1'b0;
     end
   end
@@ -324,7 +384,11 @@ module vd_dp_scrub
              rst_ni)
   `VD_ASSERT_KNOWN(a_slot_known, {start_i, stop_i, result_i.valid}, clk_i, rst_ni)
 
+  `VD_ASSERT(a_no_read_after_abort, rd_done |-> !$past(aborting), clk_i, rst_ni)
+  `VD_ASSERT(a_drop_keeps_walk, drop_q && pre_q |-> !walk_step, clk_i, rst_ni)
+
   `VD_COVER(c_rewrite, wr_done, clk_i, rst_ni)
+  `VD_COVER(c_abort, state_q == ScrubRead && state_d == ScrubPre, clk_i, rst_ni)
   `VD_COVER(c_stop_early, state_q == ScrubAct && stopping && left_q != '0, clk_i, rst_ni)
 
 endmodule

@@ -19,8 +19,10 @@ module vd_pwr
   input  maint_req_t [NumRanks-1:0] ref_maint_i,
   input  logic       [NumRanks-1:0] ref_hold_i,
   output logic       [NumRanks-1:0] ref_ack_o,
+  output logic       [NumRanks-1:0] ref_issued_o,
   input  logic                      upd_open_i,
   input  logic       [NumRanks-1:0] hold_next_i,
+  input  logic       [NumRanks-1:0] scrub_i,
 
   // Init player, commit and skip-init
   input  maint_req_t [NumRanks-1:0] sys_maint_i,
@@ -46,7 +48,8 @@ module vd_pwr
 
   // CKE low per rank, and ranks in their own self-refresh
   output logic [NumRanks-1:0] low_o,
-  output logic [NumRanks-1:0] self_o
+  output logic [NumRanks-1:0] self_o,
+  output logic [NumRanks-1:0] xsdll_o
 );
 
   // ===========================================================================
@@ -93,35 +96,39 @@ module vd_pwr
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_rank
     vd_pwr_rank u_rank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_i    (ready_i),
-      .pd_en_i    (cfg_i.pwr.pd_en[r]),
-      .sr_allow_i (SelfRefresh && !cfg_i.rank_hard[r]),
-      .sr_en_i    (cfg_i.pwr.sr_en[r]),
-      .sr_req_i   (cfg_i.pwr.sr_req[r]),
-      .pd_idle_i  (cfg_i.pwr.pd_idle),
-      .sr_idle_i  (cfg_i.pwr.sr_idle),
-      .ref_maint_i(ref_maint_i[r]),
-      .ref_hold_i (ref_hold_i[r]),
-      .ref_ack_o  (ref_ack_o[r]),
-      .sys_maint_i(sys_maint_i[r]),
-      .sys_hold_i (sys_hold_i[r]),
-      .sys_ack_o  (sys_ack_o[r]),
-      .upd_open_i (upd_open_i),
-      .hold_next_i(hold_next_i[r]),
-      .slot_ref_i (slot_ref),
-      .maint_o    (maint_o[r]),
-      .hold_o     (hold_o[r]),
-      .maint_ack_i(maint_ack_i[r]),
-      .ack_cmd_i  (pa_issue_i.cmd),
-      .act_i      (act[r]),
-      .work_i     (work_q[r]),
-      .pending_i  (pending_q[r]),
-      .quiet_i    (quiet),
-      .want_o     (want[r]),
-      .low_o      (low_o[r]),
-      .self_o     (self_o[r])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ready_i     (ready_i),
+      .pd_en_i     (cfg_i.pwr.pd_en[r]),
+      .sr_allow_i  (SelfRefresh && !cfg_i.rank_hard[r]),
+      .sr_en_i     (cfg_i.pwr.sr_en[r]),
+      .sr_req_i    (cfg_i.pwr.sr_req[r]),
+      .pd_idle_i   (cfg_i.pwr.pd_idle),
+      .sr_idle_i   (cfg_i.pwr.sr_idle),
+      .xsdll_i     (cfg_i.timing.xsdll),
+      .ref_maint_i (ref_maint_i[r]),
+      .ref_hold_i  (ref_hold_i[r]),
+      .ref_ack_o   (ref_ack_o[r]),
+      .ref_issued_o(ref_issued_o[r]),
+      .sys_maint_i (sys_maint_i[r]),
+      .sys_hold_i  (sys_hold_i[r]),
+      .sys_ack_o   (sys_ack_o[r]),
+      .upd_open_i  (upd_open_i),
+      .hold_next_i (hold_next_i[r]),
+      .slot_ref_i  (slot_ref),
+      .scrub_i     (scrub_i[r]),
+      .maint_o     (maint_o[r]),
+      .hold_o      (hold_o[r]),
+      .maint_ack_i (maint_ack_i[r]),
+      .ack_cmd_i   (pa_issue_i.cmd),
+      .act_i       (act[r]),
+      .work_i      (work_q[r]),
+      .pending_i   (pending_q[r]),
+      .quiet_i     (quiet),
+      .want_o      (want[r]),
+      .low_o       (low_o[r]),
+      .self_o      (self_o[r]),
+      .xsdll_o     (xsdll_o[r])
     );
   end
 

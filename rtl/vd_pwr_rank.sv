@@ -18,17 +18,20 @@ module vd_pwr_rank
   input logic        sr_req_i,
   input logic [15:0] pd_idle_i,
   input logic [19:0] sr_idle_i,
+  input logic [10:0] xsdll_i,
 
   // Requests passed on to the arbiter
   input  maint_req_t ref_maint_i,
   input  logic       ref_hold_i,
   output logic       ref_ack_o,
+  output logic       ref_issued_o,
   input  maint_req_t sys_maint_i,
   input  logic       sys_hold_i,
   output logic       sys_ack_o,
   input  logic       upd_open_i,
   input  logic       hold_next_i,
   input  logic       slot_ref_i,
+  input  logic       scrub_i,
 
   // Arbiter
   output maint_req_t maint_o,
@@ -43,7 +46,8 @@ module vd_pwr_rank
   input  logic quiet_i,
   output logic want_o,
   output logic low_o,
-  output logic self_o
+  output logic self_o,
+  output logic xsdll_o
 );
 
   typedef enum logic [1:0] {
@@ -115,8 +119,10 @@ module vd_pwr_rank
 
   assign ref_exit  = ready_i && ref_maint_i.valid && is_exit(ref_maint_i.cmd) && low_o;
   // Commit and init requests wait out an update slot, so nothing but the
-  // slot's own commands reaches the DFI while a grant may be up.
-  assign fwd_sys   = sys_maint_i.valid && !ref_exit && !upd_open_i;
+  // slot's own commands reaches the DFI while a grant may be up. They also
+  // wait out a scrub phase, because a PREA there would close the scrubbed
+  // row between its ACT and its RD.
+  assign fwd_sys   = sys_maint_i.valid && !ref_exit && !upd_open_i && !scrub_i;
   assign fwd       = fwd_sys ? sys_maint_i : ref_maint_i;
   assign fwd_valid = fwd_sys || (ready_i && ref_maint_i.valid);
   assign own_low   = own_q && low_o;
@@ -206,12 +212,13 @@ module vd_pwr_rank
   // from a rank that init never woke.
   logic own_hold;
 
-  assign own_hold  = ready_i && (low_o || (power_q == PowerUp && target_q != TargetUp));
-  assign hold_o    = own_hold || ref_hold_i || sys_hold_i;
-  assign ref_ack_o = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
-  assign sys_ack_o = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
-  assign low_o     = (power_q != PowerUp);
-  assign self_o    = own_q && (power_q == PowerSelf);
+  assign own_hold     = ready_i && (low_o || (power_q == PowerUp && target_q != TargetUp));
+  assign hold_o       = own_hold || ref_hold_i || sys_hold_i;
+  assign ref_ack_o    = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
+  assign ref_issued_o = maint_ack_i && shown_q == ShownRef;
+  assign sys_ack_o    = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
+  assign low_o        = (power_q != PowerUp);
+  assign self_o       = own_q && (power_q == PowerSelf);
 
   // ===========================================================================
   // Next state
@@ -305,6 +312,30 @@ module vd_pwr_rank
   end
 
   // ===========================================================================
+  // DLL lock after a self-refresh exit
+  // ===========================================================================
+  // Counted from the SRX decision, one cycle longer than tXSDLL rounds up to,
+  // so the refresh slot can tell that a scrub read would wait for the DLL.
+  localparam int unsigned XsdllWidth = 10;
+
+  logic [XsdllWidth-1:0] xsdll_q;
+  logic [XsdllWidth-1:0] xsdll_cycles;
+
+  assign xsdll_cycles = XsdllWidth'((12'(xsdll_i) + 12'(NumPhases - 1)) >> 2) + XsdllWidth'(1);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      xsdll_q <= '0;
+    end else if (maint_ack_i && ack_cmd_i == CmdSrx) begin
+      xsdll_q <= xsdll_cycles;
+    end else if (xsdll_q != '0) begin
+      xsdll_q <= xsdll_q - XsdllWidth'(1);
+    end
+  end
+
+  assign xsdll_o = (xsdll_q != '0);
+
+  // ===========================================================================
   // Assertions
   // ===========================================================================
   logic own_shown;
@@ -330,5 +361,8 @@ module vd_pwr_rank
   `VD_ASSERT(a_self_entry_allowed, own_shown && maint_o.cmd == CmdSre |-> sr_allow_i, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_maint_known, maint_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
+  `VD_ASSERT(a_issued_is_ack, ref_issued_o |-> ref_ack_o, clk_i, rst_ni)
+  `VD_ASSERT(a_no_sys_in_scrub, scrub_i |-> shown_d != ShownSys, clk_i, rst_ni)
+  `VD_ASSERT(a_no_entry_in_scrub, scrub_i && own_shown |-> exit_shown, clk_i, rst_ni)
 
 endmodule

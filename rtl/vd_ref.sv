@@ -17,12 +17,14 @@ module vd_ref
   // Maintenance commands and holds to the arbiter
   output maint_req_t [NumRanks-1:0] maint_o,
   input  logic       [NumRanks-1:0] maint_ack_i,
+  input  logic       [NumRanks-1:0] ref_issued_i,
   output logic       [NumRanks-1:0] hold_o,
   output logic       [NumRanks-1:0] hold_next_o,
   input  logic       [NumRanks-1:0] soft_busy_i,
 
   // Power state and ranks that init never woke
   input logic [NumRanks-1:0] self_i,
+  input logic [NumRanks-1:0] xsdll_i,
   input logic                lp_active_i,
   input logic [NumRanks-1:0] rank_down_i,
 
@@ -260,6 +262,11 @@ module vd_ref
   rank_t owner, ref_rank;
   logic upd_window, hard_window, ref_go, upd_go;
   logic [NumRanks-1:0] ref_done;
+  logic [NumRanks-1:0] ref_placed;
+
+  // Only a REF that reaches the DFI pays off the credit. One that a rank in
+  // its own self-refresh completes without a command does not.
+  assign ref_placed = ref_done & ref_issued_i;
 
   // A soft rank owes one refresh at the start of its own window. It must
   // refresh once eight are owed, may postpone while busy, and pulls refreshes
@@ -294,9 +301,9 @@ module vd_ref
       owed_d[r] = owed_q[r];
       if (hard_q[r] || !ref_en_q || down_q[r]) begin
         owed_d[r] = '0;
-      end else if (due[r] && !ref_done[r]) begin
+      end else if (due[r] && !ref_placed[r]) begin
         owed_d[r] = (owed_q[r] == CreditTop) ? owed_q[r] : owed_q[r] + credit_t'(1);
-      end else if (ref_done[r] && !due[r]) begin
+      end else if (ref_placed[r] && !due[r]) begin
         owed_d[r] = owed_q[r] - credit_t'(1);
       end
     end
@@ -342,6 +349,7 @@ module vd_ref
     .len_i        (ref_len_q[ref_rank]),
     .stop_i       (stop_q),
     .self_i       (self_i),
+    .xsdll_i      (xsdll_i),
     .maint_o      (ref_maint),
     .maint_ack_i  (maint_ack_i),
     .hold_o       (ref_hold),

@@ -21,6 +21,7 @@ module vd_ref_slot
   input logic  [CycWidth-1:0] len_i,
   input logic  [CycWidth-1:0] stop_i,
   input logic  [NumRanks-1:0] self_i,
+  input logic  [NumRanks-1:0] xsdll_i,
 
   // Arbiter
   output maint_req_t [NumRanks-1:0] maint_o,
@@ -86,10 +87,11 @@ module vd_ref_slot
 
     // A soft rank goes back to traffic after its last command, a hard rank
     // at the end. A rank in its own self-refresh is not scrubbed, because
-    // its PREA was completed without a command.
+    // its PREA was completed without a command. Nor is a rank still waiting
+    // for tXSDLL, whose scrub read T_line does not leave time for.
     unique case (state_q)
       SlotPrea: begin
-        if (ack && scrub_q && !self_i[rank_q]) begin
+        if (ack && scrub_q && !self_i[rank_q] && !xsdll_i[rank_q]) begin
           state_d = SlotScrub;
           valid_d = 1'b0;
           cmd_d   = CmdRef;
@@ -216,6 +218,7 @@ module vd_ref_slot
   `VD_ASSERT(a_scrub_held, !scrubbing || hold_q, clk_i, rst_ni)
   `VD_ASSERT(a_scrub_after_prea, state_q == SlotScrub |-> $past(ack && cmd_q == CmdPrea), clk_i,
              rst_ni)
+  `VD_ASSERT(a_scrub_ends_in_slot, !(cut && scrubbing), clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
 endmodule

@@ -17,6 +17,7 @@ module pwr_ref_stub
   output logic       [NumRanks-1:0] hold_next_o,
   output logic                      upd_open_o,
   output logic                      upd_self_o,
+  output logic       [NumRanks-1:0] scrub_o,
   input  logic       [NumRanks-1:0] ack_i,
   output int                        slots_o,
   output int                        updates_o,
@@ -33,7 +34,7 @@ module pwr_ref_stub
 
   stub_state_e                state;
   int                         rank;
-  cmd_e                       seq       [$];
+  cmd_e                       seq        [$];
   logic        [NumRanks-1:0] mask;
   bit                         hard;
   int                         deadline;
@@ -43,28 +44,33 @@ module pwr_ref_stub
   cmd_e                       upd_cmd;
   stub_state_e                armed;
   logic        [NumRanks-1:0] arm_mask;
+  bit                         scrub_pick;
+  int                         scrub_left;
 
   // Requests stay up until their ack. A rank slot may run out first, and
   // then its request is withdrawn, as the refresh unit does at a slot end.
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      state     = StubIdle;
-      rank      = 0;
-      mask      = '0;
-      hard      = 1'b0;
-      deadline  = 0;
-      tail      = 0;
-      wait_left = 0;
-      self_step = 1'b0;
-      upd_cmd   = CmdNop;
-      armed     = StubIdle;
-      arm_mask  = '0;
+      state      = StubIdle;
+      rank       = 0;
+      mask       = '0;
+      hard       = 1'b0;
+      deadline   = 0;
+      tail       = 0;
+      wait_left  = 0;
+      self_step  = 1'b0;
+      upd_cmd    = CmdNop;
+      armed      = StubIdle;
+      arm_mask   = '0;
+      scrub_pick = 1'b0;
+      scrub_left = 0;
       seq.delete();
       maint_o     <= '0;
       hold_o      <= '0;
       hold_next_o <= '0;
       upd_open_o  <= 1'b0;
       upd_self_o  <= 1'b0;
+      scrub_o     <= '0;
       slots_o   = 0;
       updates_o = 0;
       cut_o     = 0;
@@ -85,6 +91,7 @@ module pwr_ref_stub
             deadline = ($urandom_range(0, 7) == 0) ? $urandom_range(4, 40) :
                 $urandom_range(400, 900);
             tail = hard ? $urandom_range(0, 30) : 0;
+            scrub_pick = ($urandom_range(0, 1) == 0);
             arm_mask = '0;
             arm_mask[rank] = 1'b1;
             armed = StubRank;
@@ -107,17 +114,25 @@ module pwr_ref_stub
           state = armed;
         end
 
+        // A scrub phase after the PREA holds the rank with no request, as
+        // the refresh unit does while the scrubber works
         StubRank: begin
           deadline--;
-          if (acked != '0) void'(seq.pop_front());
-          if (seq.size() == 0) begin
+          if (acked != '0 && seq.pop_front() == CmdPrea && scrub_pick) begin
+            scrub_left = $urandom_range(1, 60);
+          end
+          if (deadline <= 0 && seq.size() != 0) begin
+            mask       = '0;
+            scrub_left = 0;
+            state      = StubTail;
+            cut_o++;
+          end else if (seq.size() == 0) begin
             state = StubTail;
+          end else if (scrub_left > 0) begin
+            scrub_left--;
+            if (scrub_left == 0) mask[rank] = 1'b1;
           end else if (acked != '0) begin
             mask[rank] = 1'b1;
-          end else if (deadline <= 0) begin
-            mask  = '0;
-            state = StubTail;
-            cut_o++;
           end
         end
 
@@ -157,8 +172,9 @@ module pwr_ref_stub
         maint_o[r].valid <= mask[r];
         maint_o[r].cmd   <= !mask[r] ? CmdNop : (state == StubUpdate) ? upd_cmd : seq[0];
         hold_next_o[r]   <= (state == StubArm) && (armed == StubUpdate || r == rank);
+        scrub_o[r]       <= (state == StubRank) && (r == rank) && (scrub_left > 0);
         unique case (state)
-          StubRank:   hold_o[r] <= (r == rank) && (hard || mask[r]);
+          StubRank:   hold_o[r] <= (r == rank) && (hard || mask[r] || scrub_left > 0);
           StubTail:   hold_o[r] <= (r == rank) && hard;
           StubUpdate: hold_o[r] <= 1'b1;
           default:    hold_o[r] <= 1'b0;

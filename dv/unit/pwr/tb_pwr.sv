@@ -52,6 +52,9 @@ module tb_pwr;
   logic                      lp_active;
   logic       [NumRanks-1:0] low;
   logic       [NumRanks-1:0] self_refresh;
+  logic       [NumRanks-1:0] ref_issued;
+  logic       [NumRanks-1:0] scrub;
+  logic       [NumRanks-1:0] xsdll;
 
   vd_pwr u_dut (
     .clk_i           (clk),
@@ -61,8 +64,10 @@ module tb_pwr;
     .ref_maint_i     (ref_maint),
     .ref_hold_i      (ref_hold),
     .ref_ack_o       (ref_ack),
+    .ref_issued_o    (ref_issued),
     .upd_open_i      (upd_open),
     .hold_next_i     (ref_hold_next | sys_hold_next),
+    .scrub_i         (scrub),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -77,7 +82,8 @@ module tb_pwr;
     .lp_ctrl_ack_i   (lp_ack),
     .lp_active_o     (lp_active),
     .low_o           (low),
-    .self_o          (self_refresh)
+    .self_o          (self_refresh),
+    .xsdll_o         (xsdll)
   );
 
   // ===========================================================================
@@ -117,6 +123,7 @@ module tb_pwr;
     .hold_next_o(ref_hold_next),
     .upd_open_o (upd_open),
     .upd_self_o (upd_self),
+    .scrub_o    (scrub),
     .ack_i      (ref_ack),
     .slots_o    (ref_slots),
     .updates_o  (ref_updates),
@@ -201,6 +208,50 @@ module tb_pwr;
         pending[r] <= (work[r] > 0);
         if (pending[r]) busy_cycles[r]++;
       end
+    end
+  end
+
+  // ===========================================================================
+  // Scrub phase, tXSDLL and placed REF commands
+  // ===========================================================================
+  // The arbiter decides from the request of the previous cycle, so no
+  // command of a rank may be decided in the cycle after one in which its
+  // scrub phase was open. tXSDLL runs for ceil(tXSDLL / 4) + 1 cycles from
+  // each SRX decision.
+  logic [NumRanks-1:0] scrub_q;
+  int                  xsdll_left   [NumRanks];
+  int                  scrub_cycles;
+  int                  xsdll_seen;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      scrub_q <= '0;
+      scrub_cycles = 0;
+      xsdll_seen   = 0;
+      foreach (xsdll_left[r]) xsdll_left[r] = 0;
+    end else begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (maint_ack[r] && scrub_q[r]) begin
+          fail($sformatf("%s of rank %0d decided in its scrub phase", pa_issue.cmd.name(), r));
+        end
+        if (ref_issued[r] && !(ref_ack[r] && maint_ack[r])) begin
+          fail($sformatf("rank %0d reports a REF placed without a decision", r));
+        end
+        if (ref_ack[r] && !maint_ack[r] && ref_issued[r]) begin
+          fail($sformatf("rank %0d reports a dropped request as placed", r));
+        end
+        if (xsdll[r] != (xsdll_left[r] > 0)) begin
+          fail($sformatf("rank %0d tXSDLL flag %0b with %0d cycles left", r, xsdll[r], xsdll_left[r]
+               ));
+        end
+        if (xsdll_left[r] > 0) xsdll_left[r]--;
+        if (maint_ack[r] && pa_issue.cmd == CmdSrx) begin
+          xsdll_left[r] = (int'(cfg.timing.xsdll) + 3) / 4 + 1;
+          xsdll_seen++;
+        end
+        if (scrub[r]) scrub_cycles++;
+      end
+      scrub_q <= scrub;
     end
   end
 
@@ -417,6 +468,8 @@ module tb_pwr;
     run(3000);
 
     if (pde_count == 0) fail("no power-down entry in the whole run");
+    if (scrub_cycles == 0) fail("no scrub phase in the whole run");
+    if (SelfRefresh && xsdll_seen == 0) fail("no self-refresh exit to time tXSDLL from");
     if (SelfRefresh && soft_ranks != '0 && slot_sre_count == 0) begin
       fail("no self-refresh entry after a REF of a refresh slot");
     end

@@ -27,6 +27,8 @@ module ref_checker
   input     logic       [NumRanks-1:0] scrub_start_i,
   input     logic       [NumRanks-1:0] scrub_stop_i,
   input     logic       [NumRanks-1:0] scrub_busy_i,
+  input     logic       [NumRanks-1:0] xsdll_i,
+  input     logic       [NumRanks-1:0] issued_i,
 
   // DFI handshakes
   input logic ctrlupd_req_i,
@@ -133,6 +135,8 @@ module ref_checker
   bit                                      scrub_started  [NumRanks];
   bit                                      scrub_done     [NumRanks];
   longint                                  prea_at        [NumRanks];
+  bit                                      prea_xsdll     [NumRanks];
+  int                                      scrub_skips;
   logic       [         1:0][NumRanks-1:0] self_h;
   logic       [         1:0][NumRanks-1:0] low_h;
   logic       [NumRanks-1:0]               hold_next_q;
@@ -162,16 +166,19 @@ module ref_checker
       unique case (cmd)
         CmdPrea: begin
           if (got_prea[r]) fail($sformatf("second PREA in a slot of rank %0d", r));
-          prea_at[r] = c;
+          prea_at[r]    = c;
+          prea_xsdll[r] = xsdll_i[r];
+          if (scrub_on(cfg_i) && xsdll_i[r] && !self_i[r]) scrub_skips++;
         end
         CmdRef: begin
           if (!got_prea[r] || got_ref[r]) fail($sformatf("REF of rank %0d out of order", r));
-          if (scrub_on(cfg_i) && !ref_down[r] && !scrub_done[r])
+          if (scrub_on(cfg_i) && !ref_down[r] && !scrub_done[r] && !prea_xsdll[r])
             fail($sformatf("REF of rank %0d without its scrub phase", r));
           if (scrub_busy_i[r] || scrub_busy_q[r])
             fail($sformatf("REF of rank %0d decided while the scrubber is busy", r));
           refs++;
-          if (!ref_hard[r]) owed[r]--;
+          // Only a REF placed on the DFI pays off the credit
+          if (!ref_hard[r] && issued_i[r]) owed[r]--;
         end
         CmdZqcs: begin
           if (!got_ref[r] || got_zq[r]) fail($sformatf("ZQCS of rank %0d out of order", r));
@@ -231,6 +238,7 @@ module ref_checker
     scrub_started[r] = 1'b0;
     scrub_done[r]    = 1'b0;
     prea_at[r]       = -10;
+    prea_xsdll[r]    = 1'b0;
     if (!hold_i[r]) fail($sformatf("slot of rank %0d starts without its hold", r));
     if (!hold_next_q[r]) fail($sformatf("slot of rank %0d starts without hold_next", r));
     if (low_h[1][r]) fail($sformatf("slot of rank %0d whose CKE init never raised", r));
@@ -272,6 +280,8 @@ module ref_checker
 
   task automatic on_ref_end(input longint c, input int r);
     ref_open[r] = 1'b0;
+    if (scrub_started[r] && !scrub_done[r])
+      fail($sformatf("scrub phase of rank %0d still running at its slot end", r));
     if (maint_q[r].valid)
       fail($sformatf("request of rank %0d still out in its last slot cycle", r));
     if (c - ref_start[r] != slot_len[r]) begin
@@ -300,6 +310,7 @@ module ref_checker
         if (!scrub_on(cfg_i)) fail($sformatf("scrub start on rank %0d without scrubbing", r));
         if (!slot_i[r] || prea_at[r] != c - 1 || scrub_started[r])
           fail($sformatf("scrub start of rank %0d not in the cycle after its PREA", r));
+        if (prea_xsdll[r]) fail($sformatf("scrub start of rank %0d while tXSDLL runs", r));
         scrub_started[r] = 1'b1;
         scrubs++;
       end
@@ -512,6 +523,7 @@ module ref_checker
       end
       {hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals}              = '0;
       {scrubs, lp_delayed}                                                     = '0;
+      scrub_skips                                                              = 0;
       self_h                                                                   = '0;
       low_h                                                                    = '0;
       hold_next_q                                                              = '0;

@@ -40,6 +40,9 @@ module tb_ref;
   logic       [NumRanks-1:0] scrub_start;
   logic       [NumRanks-1:0] scrub_stop;
   logic       [NumRanks-1:0] scrub_busy;
+  logic       [NumRanks-1:0] xsdll;
+  logic       [NumRanks-1:0] ref_drop;
+  logic       [NumRanks-1:0] ref_issued;
   dfi_in_t                   dfi_in;
   logic                      ctrlupd_req;
   logic                      phyupd_ack;
@@ -53,10 +56,12 @@ module tb_ref;
     .cfg_i        (cfg),
     .maint_o      (maint),
     .maint_ack_i  (maint_ack),
+    .ref_issued_i (ref_issued),
     .hold_o       (hold),
     .hold_next_o  (hold_next),
     .soft_busy_i  (soft_busy),
     .self_i       (self_refresh),
+    .xsdll_i      (xsdll),
     .lp_active_i  (lp_active),
     .rank_down_i  (cke_low),
     .scrub_start_o(scrub_start),
@@ -130,6 +135,8 @@ module tb_ref;
     .scrub_start_i(scrub_start),
     .scrub_stop_i (scrub_stop),
     .scrub_busy_i (scrub_busy),
+    .xsdll_i      (xsdll),
+    .issued_i     (ref_issued),
     .ctrlupd_req_i(ctrlupd_req),
     .ctrlupd_ack_i(dfi_in.ctrlupd_ack),
     .phyupd_req_i (dfi_in.phyupd_req),
@@ -197,6 +204,35 @@ module tb_ref;
       end
     end
   end
+
+  // ===========================================================================
+  // tXSDLL and REF commands completed without a command
+  // ===========================================================================
+  // tXSDLL runs now and then on a random rank, and while ref_drop_on is set
+  // some acknowledges stand for a request that was completed without a
+  // command, as for a rank in its own self-refresh.
+  int xsdll_left  [NumRanks];
+  bit ref_drop_on;
+  int ref_drops;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      xsdll    <= '0;
+      ref_drop <= '0;
+      ref_drops = 0;
+      foreach (xsdll_left[r]) xsdll_left[r] = 0;
+    end else begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (xsdll_left[r] > 0) xsdll_left[r]--;
+        else if ($urandom_range(window_cycles(cfg)) == 0) xsdll_left[r] = $urandom_range(20, 300);
+        xsdll[r] <= (xsdll_left[r] > 0);
+      end
+      ref_drop <= ref_drop_on ? NumRanks'($urandom) : '0;
+      ref_drops += $countones(maint_ack & ref_drop);
+    end
+  end
+
+  assign ref_issued = maint_ack & ~ref_drop;
 
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
@@ -338,6 +374,7 @@ module tb_ref;
     cke_low      = '0;
     busy_mode    = BusyNone;
     sre_refused  = 1'b0;
+    ref_drop_on  = 1'b0;
     late_pct     = 40;
     update_on    = 1'b1;
     master_on    = 1'b1;
@@ -356,15 +393,18 @@ module tb_ref;
              cfg.timing.rfc, cfg.timing.zqcs, cfg.timing.xs);
 
     repeat (5) @(posedge clk);
-    rst_n     = 1'b1;
+    rst_n       = 1'b1;
 
-    // Random busy inputs and PHY requests
-    busy_mode = BusyRandom;
+    // Random busy inputs and PHY requests, with some acknowledges that
+    // place no REF
+    busy_mode   = BusyRandom;
+    ref_drop_on = 1'b1;
     run_frames(8);
+    ref_drop_on = 1'b0;
 
     // Every soft rank busy: refreshes postponed up to eight
-    busy_mode = BusyAll;
-    late_pct  = 70;
+    busy_mode   = BusyAll;
+    late_pct    = 70;
     run_frames(20);
     check_owed("busy", 7, 8);
 
@@ -449,6 +489,8 @@ module tb_ref;
     if (cfg.refresh.zq_en && u_check.zqs == 0) fail("no ZQCS");
     if (SelfRefresh && !sre_refused) fail("no self-refresh entry to refuse");
     if (scrub_on(cfg) && scrub_windows == 0) fail("no scrub phase");
+    if (scrub_on(cfg) && u_check.scrub_skips == 0) fail("no scrub phase skipped for tXSDLL");
+    if (ref_drops == 0) fail("no REF acknowledged without a command");
     if (!scrub_on(cfg) && scrub_windows != 0) fail("scrub phase without scrubbing enabled");
     if (u_check.lp_delayed == 0 && cfg.pwr.lp_en) fail("no update grant delayed by DFI low power");
 
