@@ -2114,7 +2114,7 @@ before the slot, and T_wake a rank that must leave power-down first. The 16
 nCK of the scrub term cover the request pipeline from the PREA to the first
 ACT and from the last PRE to the REF. A line whose ACT is decided in the first
 cycle of scrub_stop still has its PRE, the REF, tRFC and the ZQCS inside the
-slot, so every programmed line runs even when the PREA waits the whole
+slot, so every programmed line starts even when the PREA waits the whole
 T_close. A read that is held longer than T_line allows is dropped at the
 abort point, D_abort cycles after scrub_stop[r] rises (section 15.1). A read
 decided by then still has its data, rewrite, PRE, REF, tRFC and ZQCS inside
@@ -2128,10 +2128,11 @@ Each soft rank has a refresh credit, which is zero while REF_EN is clear, the
 rank is hard or its CKE_LOW bit is set. The credit rises by one at the start
 of the rank's own window (2k for rank k) and falls by one with every REF of
 its refresh slots that is placed on the DFI. A REF completed without a
-command leaves the credit unchanged. A soft rank in its own self-refresh refreshes itself, so
-its credit stands still there and it takes no slot. Otherwise a soft rank
-wants a refresh in a window when its credit, counting this window, is at
-least 8, or when the rank is not busy and the credit is above -8. A soft rank
+command leaves the credit unchanged. A soft rank in its own self-refresh
+refreshes itself, so its credit stands still there and it takes no slot.
+Otherwise a soft rank wants a refresh in a window when its credit, counting
+this window, is at least 8, or when the rank is not busy and the credit is
+above -8. A soft rank
 is busy while the soft scheduler holds a request of it. Ranks with a credit of
 8 or more go first, and the slot goes to the first wanting rank from rank
 floor(n / 2) upward for window n, wrapping from rank 3 to rank 0. A soft rank
@@ -2254,10 +2255,11 @@ SR_EN[r] is set. It leaves with SRX when both are clear, when the rank
 becomes hard, or when work or a command other than PREA, REF, ZQCS, SRE or
 SRX must go to it. Like the PDE, no command of the entry is decided while a
 slot, the init player or a commit holds the rank, nor in the first cycle of
-such a hold. A refresh slot holds the rank through its scrub phase. Requests of refresh and update slots for these five
-commands are completed without a command while the rank is in its own
-self-refresh. After an SRX no read of the rank, normal or RMW, is on the DFI
-before tXSDLL, and no other command before tXS. Hard ranks enter
+such a hold. A refresh slot holds the rank through its scrub phase.
+Requests of refresh and update slots for these five commands are completed
+without a command while the rank is in its own self-refresh. After an SRX
+no read of the rank, normal or RMW, is on the DFI before tXSDLL, and no
+other command before tXS. Hard ranks enter
 self-refresh only for a PHY master request (section 14.3).
 
 The CKE-low residency of target 3 (section 13) is meant to be reached with
@@ -2509,6 +2511,7 @@ requirement that the patrol scrubber yields to hard traffic is met in the
 sense that scrub commands of a hard rank run only inside that rank's own
 refresh slot, and those of other ranks take part in level 2 like their
 normal commands.
+
 On a soft rank the slot, and the scrub with it, is postponed while the rank
 is busy (section 14.2). Scrub reads of a soft rank therefore wait for port
 traffic, except in a slot that the refresh credit forces, where they hold the
@@ -2523,8 +2526,8 @@ bits 1:0, the bank in bits 3:2, the line column in bits 10:4 and the row in
 bits 27:11, so consecutive lines of a slot are in different bank groups. The
 index advances by one with the PRE of every started line, including a line
 whose read was lost, and wraps from the last line of the rank to line 0. It
-stays on a line whose RD was dropped at the abort point. A
-full pass over a rank takes 2^28 / SCRUB_COUNT of its refresh slots.
+stays on a line whose RD was dropped at the abort point. A full pass over a
+rank takes 2^28 / SCRUB_COUNT of its refresh slots.
 
 16 Soft scheduler
 =================
