@@ -1237,7 +1237,8 @@ other relations, so firmware must keep to them.
    * - tRRD_S <= tRRD_L <= 2 tRRD_S
      - ACT term of the bound (section 12.3)
    * - 4 tRRD_S <= tFAW <= tRCD + tRP + 9
-     - tFAW never holds a hard ACT (section 12.3)
+     - A requestor's own tFAW spacing ends before its ACT is due
+       (section 12.3)
    * - tWTR_S <= tWTR_L
      - Write-to-read spacing
    * - tRFC <= tXS <= tXSDLL, tCKE <= tCKESR
@@ -1290,13 +1291,55 @@ Each cycle the arbiter decides at most one CAS and one PRE, ACT or
 maintenance command, and places each on one of the four phases of the cycle,
 never both on one phase. It has three levels, given in the next sections. A
 requestor's head command is active once all constraints caused by earlier
-commands of the same requestor are met, including tRCD of its own ACT for a
-CAS, and the pipeline of section 11.8 allows it. Constraints caused by other
+commands of the same requestor are met and the pipeline of section 11.8
+allows it. These are the bank constraints of its own banks (tRCD of its own
+ACT for a CAS, tRP, tRAS, tRC, tRTP, tWR) and the spacing after its own
+previous CAS and ACT given in the table below. Constraints caused by other
 requestors (tRRD, tFAW, tCCD, tWTR, tRTW) and the data bus do not affect
 activeness. For each active head the timing tracker knows the earliest DRAM
 clock at which it is legal and, for a CAS, the earliest start of its data.
 Every decided CAS carries the row it accesses in cas_issue_o.row, for hard,
 soft and scrub CAS alike.
+
+The spacing of a requestor's head after its own previous command is counted
+in nCK from that command, as follows.
+
+.. list-table:: Requestor spacing
+   :header-rows: 1
+   :widths: 22 22 56
+
+   * - Head
+     - Previous command
+     - Spacing
+   * - RD
+     - RD
+     - CL + 4
+   * - RD
+     - WR, same bank group
+     - CWL + 4 + tWTR_L
+   * - RD
+     - WR, other bank group
+     - CWL + 4 + tWTR_S
+   * - WR
+     - RD
+     - max(CL + 4, tRTW)
+   * - WR
+     - WR
+     - CWL + 4
+   * - ACT
+     - ACT, same bank group
+     - max(tRRD_L, tFAW)
+   * - ACT
+     - ACT, other bank group
+     - max(tRRD_S, tFAW)
+
+The soft scheduler and the patrol scrubber offer two CAS and two PRE/ACT
+candidates per rank in each cycle, and the arbiter decides from the pair
+offered in the previous cycle. A candidate is dropped when it issued in the
+previous cycle, when its bank took a PRE or ACT in the previous cycle, or
+when its rank took a maintenance command then. The second candidate then
+stands in for a dropped first one. The same drop rules apply to the two
+entries at the head of a hard rank's CAS queue.
 
 11.3 Level 3
 ------------
@@ -1330,9 +1373,20 @@ hold of the refresh slot.
 ----------------
 
 Level 2 chooses one CAS among the ranks' candidates by round-robin with a
-turn, reordered when the rank in turn cannot keep the data bus busy. For a
-rank q with a CAS candidate in cycle c, times are counted in DRAM clocks of
-decision time, so cycle c covers clocks 4c to 4c + 3:
+turn, reordered when the rank in turn cannot keep the data bus busy. A rank
+has no CAS candidate at level 2 in the cycles below:
+
+- its rank is held for maintenance, except for scrub candidates,
+- the candidate is a read while reads are blocked (section 11.6),
+- the candidate is held by a rank constraint that the CAS wait of section 12.3
+  does not count. These are tRFC, tXP, tMOD, tZQCS, tXS for a write, tXSDLL
+  for a read, and CKE low. The test is made for phase 3 of the cycle, and
+  when the first candidate fails it the second is hidden as well, which keeps
+  FCFS.
+
+Such a rank is skipped when the rank in turn is found, and it keeps no turn.
+For a rank q with a CAS candidate in cycle c, times are counted in DRAM clocks
+of decision time, so cycle c covers clocks 4c to 4c + 3:
 
 - L(q) is CL for a read and CWL for a write,
 - own(q) is the earliest data start allowed by every constraint of rank q and
@@ -1357,14 +1411,18 @@ pointer. Each cycle exactly one of these cases applies, the first that fits:
 4. T issues if it can, and otherwise the first rank after T that can issue,
    in which case the turn stays with T.
 
-When T itself issues, it keeps the turn for one more CAS if its queue holds a
-second CAS, unless it already kept the turn once or the CAS just issued is a
-write and the next one a read. Otherwise the turn pointer moves to the rank
-after T. A CAS issues on the phase at which its data starts at max(own, need,
-4c + L). Bursts are therefore on the bus in CAS order, and bursts of two
-ranks are at least tRTR clocks apart. Keeping the turn for a second CAS
-staggers the write-to-read waits of the ranks, which otherwise line up under
-plain round-robin and idle the bus.
+The turn pointer is rank 0 after reset. When T itself issues, it keeps the
+turn for one more CAS if a second CAS of its rank is already offered in this
+cycle, unless it already kept the turn once or the CAS just issued is a write
+and the next one a read. Otherwise the turn pointer moves to the rank after
+T. When another rank issues in place of T (cases 2 and 4), the pointer is set
+to T. If that moves the pointer, T has not yet kept the turn. In a cycle with
+no CAS the pointer stays where it is, even when T lies past it. A CAS issues
+on the phase at which its data starts at max(own, need, 4c + L). Bursts are
+therefore on the bus in CAS order, and bursts of two ranks are at least tRTR
+clocks apart. Keeping the turn for a second CAS staggers the write-to-read
+waits of the ranks, which otherwise line up under plain round-robin and idle
+the bus.
 
 11.5 Level 2 PRE/ACT
 --------------------
@@ -1568,12 +1626,16 @@ which gives W_pa. An active PRE is always legal, so it waits only for the at
 most M - 1 entries ahead of it. An active ACT is held at most M times by tRRD
 windows, each at most tRRD_L + tRRD_S - 1 long because tRRD_L <= 2 tRRD_S
 allows one passing ACT per window, and waits at most M times for level 2.
-Outside the refresh and update slots, two ACTs of one requestor are at least
-tRCD + tRP + 9 apart, because the CAS of the first request, the acceptance of
-the next line, the event gap and a PRE come between them. The relation on
-tFAW therefore allows one ACT per requestor in any tFAW window. After a slot,
-T_a2d of section 12.5 counts tFAW in full. With at most four requestors, no fourth ACT
-can then block the ACT of the request.
+A requestor's own ACTs are at least tFAW apart, because that spacing is part
+of activeness (section 11.2). Any tFAW window therefore holds at most one ACT
+of each requestor, and with at most four requestors no fourth ACT can block
+the ACT of the request. The spacing adds nothing to the bound. The previous
+ACT came at least tRCD before the previous request's last CAS, which was
+decided on clock 4 S - 1 at the latest, so the new ACT meets it by clock
+4 S - 1 + tFAW - tRCD. With tFAW <= tRCD + tRP + 9 this is before the
+earliest ACT of the close type, which follows max(4 V, A_pre) + W_pre +
+max(P_act, 4 G). After a refresh or update slot, T_a2d of section 12.5 counts
+tFAW in full.
 
 The previous request of the same requestor decided its last CAS in cycle
 S - 1 at the latest, so on clock 4 S - 1 or earlier. Its data may still be
@@ -1675,7 +1737,9 @@ master request it closes every row, and its last PREA can be decided in the
 last cycle of the slot, so T_a2d starts with max(tRP, 4 G). After a
 self-refresh PHY master, tXS ends inside the slot, but a read may wait up to
 X_sr cycles more for tXSDLL. Because a write can wait behind such a read in
-its rank's CAS queue, X_sr is added for every request type.
+its rank's CAS queue, X_sr is added for every request type. A rank offers no
+read at level 2 while its tXSDLL runs (section 11.4), so it takes no turn
+from the other ranks in that time.
 
 A request meets at most one power-down exit, because a rank with a request
 pending does not enter power-down. The worst case is a request accepted in

@@ -186,6 +186,7 @@ module vd_arb
   phase_num_t  [           1:0][1:0] bus;
   logic        [           1:0]      follow_ok;
   rank_idx_t                         last_rank;
+  logic        [     Ranks-1:0][1:0] cas_ready;
 
   vd_timing #(
       .Ranks       (Ranks),
@@ -209,7 +210,8 @@ module vd_arb
       .effect_o       (effect),
       .bus_o          (bus),
       .follow_ok_o    (follow_ok),
-      .last_rank_o    (last_rank)
+      .last_rank_o    (last_rank),
+      .cas_ready_o    (cas_ready)
   );
 
   // ===========================================================================
@@ -262,8 +264,13 @@ module vd_arb
     return slot;
   endfunction
 
+  // A CAS held by tXSDLL, tXS, tRFC, tXP, tMOD, tZQCS or CKE low is not offered
+  // to level 2. Its rank would otherwise keep the turn far longer than any
+  // CAS-to-CAS wait, while one other rank that can follow takes every CAS.
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
+      logic ready[2];
+
       for (int k = 0; k < 2; k++) begin
         if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
           cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
@@ -286,6 +293,15 @@ module vd_arb
         end
       end
       maint_slot_d[r] = '{valid: maint_i[r].valid, req: maint_i[r], eval: maint_eval[r]};
+
+      // A held head also hides the entry behind it, to keep FCFS
+      ready[0] = !cas_slot_d[r][0].valid || cas_ready[r][cas_slot_d[r][0].cmd == CmdWr];
+      ready[1] = !cas_slot_d[r][1].valid || cas_ready[r][cas_slot_d[r][1].cmd == CmdWr];
+      if (!ready[0]) begin
+        cas_slot_d[r][0].valid = 1'b0;
+        cas_slot_d[r][1].valid = 1'b0;
+      end
+      if (!ready[1]) cas_slot_d[r][1].valid = 1'b0;
     end
   end
 

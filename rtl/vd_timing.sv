@@ -43,7 +43,10 @@ module vd_timing
     output effect_tab_t                          effect_o,
     output phase_num_t  [              1:0][1:0] bus_o,        // [other rank][write]
     output logic        [              1:0]      follow_ok_o,  // tRTR point not yet passed
-    output logic        [$clog2(Ranks)-1:0]      last_rank_o
+    output logic        [$clog2(Ranks)-1:0]      last_rank_o,
+
+    // Next cycle: rank limits outside the CAS-to-CAS spacing are met
+    output logic        [         Ranks-1:0][1:0] cas_ready_o   // [rank][write]
 );
 
   localparam int unsigned ReqWidth = $clog2(Requestors);
@@ -286,6 +289,8 @@ module vd_timing
   cnt_t own_rrd_s_now[Requestors];
   cnt_t own_rrd_l_q[Requestors];
   cnt_t own_rrd_l_now[Requestors];
+  cnt_t own_faw_q[Requestors];
+  cnt_t own_faw_now[Requestors];
   bg_t own_act_bg_q[Requestors];
   bg_t own_act_bg_now[Requestors];
   cnt_t own_rd_same_q[Requestors];
@@ -592,10 +597,12 @@ module vd_timing
       if (pa_dec_q.own_act[p]) begin
         own_rrd_s_now[p]  = pick(load_q.rrd_s, pa_phase);
         own_rrd_l_now[p]  = pick(load_q.rrd_l, pa_phase);
+        own_faw_now[p]    = pick(load_q.faw, pa_phase);
         own_act_bg_now[p] = pa_dec_q.bg;
       end else begin
         own_rrd_s_now[p] = count(own_rrd_s_q[p]);
         own_rrd_l_now[p] = count(own_rrd_l_q[p]);
+        own_faw_now[p]   = count(own_faw_q[p]);
       end
       if (cas_dec_q.own[p]) begin
         own_rd_same_now[p]  = cas_dec_q.write ? pick(load_q.wtr_l, cas_phase) :
@@ -658,6 +665,7 @@ module vd_timing
       for (int p = 0; p < Requestors; p++) begin
         own_rrd_s_q[p]    <= '0;
         own_rrd_l_q[p]    <= '0;
+        own_faw_q[p]      <= '0;
         own_act_bg_q[p]   <= '0;
         own_rd_same_q[p]  <= '0;
         own_rd_other_q[p] <= '0;
@@ -677,6 +685,7 @@ module vd_timing
       open_q         <= open_now;
       own_act_bg_q   <= own_act_bg_now;
       own_cas_bg_q   <= own_cas_bg_now;
+      own_faw_q      <= own_faw_now;
       own_rd_other_q <= own_rd_other_now;
       own_rd_same_q  <= own_rd_same_now;
       own_rrd_l_q    <= own_rrd_l_now;
@@ -813,7 +822,7 @@ module vd_timing
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       phase_num_t  base;
-      phase_mask_t base_m, common_m;
+      phase_mask_t base_m, common_m, ready_rd_m;
 
       for (int b = 0; b < NumBanks; b++) begin
         bank_cas[r][b]   = wait_less(rc_now[r][b], limit_q.rc_rcd);
@@ -860,6 +869,11 @@ module vd_timing
       rank_srx_m[r] = after_of(ckesr_now[r]);
       rank_up[r] = (power_now[r] == PowerUp);
       rank_closed[r] = (open_now[r] == '0);
+
+      // Readiness at level 2
+      ready_rd_m = base_m & after_long(xsdll_now[r]) & after_of(mod_now[r]);
+      cas_ready_o[r][0] = rank_up[r] && ready_rd_m[NumPhases-1];
+      cas_ready_o[r][1] = rank_up[r] && common_m[NumPhases-1];
     end
   end
 
@@ -948,6 +962,7 @@ module vd_timing
         CmdAct: begin
           own_mask = (own_act_bg_now[p] == bg) ? after_of(own_rrd_l_now[p]) :
                                                  after_of(own_rrd_s_now[p]);
+          own_mask = own_mask & after_of(own_faw_now[p]);
         end
         CmdRd: begin
           own_wait = (own_cas_bg_now[p] == bg) ? wait_of(own_rd_same_now[p]) :
@@ -1048,7 +1063,7 @@ module vd_timing
 
   // A limit past the counter range would be cut short. A counter loads at
   // most the limit less one, so a limit of CntMax + 1 still fits.
-  logic long_fit, bank_fit, rank_fit, cas_after_rcd, act_after_rp, issue_act;
+  logic long_fit, bank_fit, rank_fit, cas_after_rcd, act_after_rp, act_after_own_faw, issue_act;
   rank_idx_t issue_cas_rank, issue_pa_rank;
   bank_t issue_cas_bank, issue_pa_bank;
 
@@ -1072,6 +1087,8 @@ module vd_timing
                     limit_t'(cas_issue_i.phase) + limit_q.rc_rcd;
     act_after_rp  = (rp_now[issue_pa_rank][issue_pa_bank] <= cnt_t'(pa_issue_i.phase)) &&
                     (rc_now[issue_pa_rank][issue_pa_bank] <= cnt_t'(pa_issue_i.phase));
+    act_after_own_faw = (pa_issue_i.src != SrcHard) ||
+                        (own_faw_now[req_idx_t'(pa_issue_i.id)] <= cnt_t'(pa_issue_i.phase));
   end
 
   `VD_ASSERT(a_long_fit, long_fit, clk_i, rst_ni)
@@ -1088,6 +1105,7 @@ module vd_timing
              rst_ni)
   `VD_ASSERT(a_cas_after_rcd, !cas_issue_i.valid || cas_after_rcd, clk_i, rst_ni)
   `VD_ASSERT(a_act_after_rp, !issue_act || act_after_rp, clk_i, rst_ni)
+  `VD_ASSERT(a_act_after_own_faw, !issue_act || act_after_own_faw, clk_i, rst_ni)
 `endif
 
 endmodule
