@@ -140,7 +140,9 @@ module tb_arb;
   assign check_gap   = running && ph.gap_check;
   assign check_bound = running && !ph.maint_on;
 
-  assign check_l2 = running && !ph.maint_on;
+  // The level 2 reference follows hard and soft sources only, and moves no
+  // turn for a scrub CAS, so it is not compared while the scrubber runs.
+  assign check_l2 = running && !ph.maint_on && !scrub_mode;
 
   // ===========================================================================
   // Requestor model, as vd_hcmd presents its heads
@@ -422,6 +424,9 @@ module tb_arb;
   int     maint_done;
   int     rd_block_left;
   int     rd_blocks;
+  longint own_act_at    [NumPorts];
+  int     own_act_near;   // ACT pairs of one requestor closer than tRCD + tRP + 9
+  int     ready_cycles;   // cycles with a hard head held by a rank exit time
 
   function automatic void fail(string what);
     errors++;
@@ -580,6 +585,15 @@ module tb_arb;
       prev_cas_cycle = cycle;
     end
     if (pa_issue.valid && pa_issue.cmd == CmdAct && pa_issue.src == SrcHard) begin
+      longint nck = 4 * cycle + pa_issue.phase;
+      if (own_act_at[pa_issue.id] != Never) begin
+        longint gap = nck - own_act_at[pa_issue.id];
+        if (gap < longint'(timing.faw))
+          fail($sformatf("ACTs of requestor %0d only %0d nCK apart, tFAW %0d", pa_issue.id, gap,
+                         timing.faw));
+        if (gap < longint'(timing.rcd) + longint'(timing.rp) + 9) own_act_near++;
+      end
+      own_act_at[pa_issue.id] = nck;
       if (prev_act_cycle == cycle - 1 && prev_act_req != pa_issue.id && rank_of(
               prev_act_req
           ) == pa_issue.rank)
@@ -714,9 +728,39 @@ module tb_arb;
   endtask
 
 
+  // A rank whose CAS is held by a rank exit time that the CAS wait does not
+  // count has no candidate at level 2. The history is still that of the
+  // previous cycles here.
+  task automatic check_ready();
+    for (int r = 0; r < NumRanks; r++) begin
+      longint held;
+      bit     write;
+      bit     waiting;
+      write = (u_dut.cas_pick_slot[r].cmd == CmdWr);
+      held  = ddr4_rules::max2(rules.ref_at[r] + longint'(timing.rfc),
+                               rules.pdx_at[r] + longint'(timing.xp));
+      held  = ddr4_rules::max2(held, rules.mrs_at[r] + longint'(timing.mod));
+      held  = ddr4_rules::max2(held, rules.zq_at[r] + longint'(timing.zqcs));
+      held  = ddr4_rules::max2(held, rules.srx_at[r] +
+                                     longint'(write ? timing.xs : timing.xsdll));
+      if (u_dut.cas_has[r] && 4 * cycle + 3 < held) begin
+        fail($sformatf("rank %0d offers a %s at level 2 before nCK %0d", r,
+                       write ? "write" : "read", held));
+      end
+      waiting = 1'b0;
+      for (int p = 0; p < NumPorts; p++) begin
+        if (rank_of(p) == r && cmd_q[p].size() > 0 && cmd_q[p][0].cmd == CmdRd &&
+            4 * cycle + 3 < rules.srx_at[r] + longint'(timing.xsdll))
+          waiting = 1'b1;
+      end
+      if (waiting) ready_cycles++;
+    end
+  endtask
+
   always @(posedge clk) begin
     if (running && rst_n) begin
       trace_decision();
+      check_ready();
       check_decisions();
       if (ph.gap_check) begin
         if (cas_issue.valid) follow_seen = 1'b0;
@@ -810,6 +854,7 @@ module tb_arb;
       entry_at[i] = Never;
       own_cas_at[i] = Never;
       issued_at[i] = Never;
+      own_act_at[i] = Never;
     end
     for (int r = 0; r < NumRanks; r++) begin
       for (int b = 0; b < NumBanks; b++) open_row[r][b] = -1;
@@ -819,6 +864,8 @@ module tb_arb;
     end
     b2b_rank_cas  = 0;
     b2b_rank_act  = 0;
+    own_act_near  = 0;
+    ready_cycles  = 0;
     rd_block      = 1'b0;
     rd_block_left = 0;
     rd_blocks     = 0;
@@ -877,6 +924,8 @@ module tb_arb;
     $display(
         "tb_arb:   same-rank CAS in consecutive cycles %0d, ACT %0d, gap checks %0d, maint %0d",
         b2b_rank_cas, b2b_rank_act, gap_checks, maint_done);
+    $display("tb_arb:   own ACT pairs under tRCD + tRP + 9 apart %0d, reads held by tXSDLL %0d",
+             own_act_near, ready_cycles);
   endtask
 
   function automatic int total_requests();
