@@ -76,13 +76,14 @@ task automatic faw_round(int unsigned round, bit write, int unsigned lines);
   axi_wait_all(20000);
 endtask
 
-// Section 12.3 keeps two ACTs of one requestor tRCD + tRP + 9 nCK apart
-// outside the slots, so tFAW never holds a hard ACT. An ACT that issues
-// within a cycle of the end of tFAW from the fourth ACT before it is taken
-// as held by tFAW.
+// Section 12.3 keeps two ACTs of one requestor at least tFAW apart, so no
+// hard ACT is held by the tFAW of other requestors. An ACT that issues
+// within a cycle of the end of tFAW from the fourth ACT before it, none of
+// the four being its own requestor's, is taken as held by tFAW.
 task automatic check_act_spacing(int unsigned rank);
   longint      acts      [NumPorts] [$];
   longint      rank_acts [$];
+  int          rank_owner[$];
   longint      min_gap   [NumPorts];
   int unsigned faw;
   int unsigned spacing;
@@ -90,7 +91,7 @@ task automatic check_act_spacing(int unsigned rank);
   int unsigned held;
 
   faw     = active_cfg.timing.faw;
-  spacing = active_cfg.timing.rcd + active_cfg.timing.rp + 9;
+  spacing = faw;
   foreach (u_maint.accesses[rank][i]) begin
     dram_access_t a;
     int           owner;
@@ -98,6 +99,7 @@ task automatic check_act_spacing(int unsigned rank);
     if (a.kind != CmdAct || a.scrub) continue;
     owner = bank_owner(active_cfg, rank_t'(rank), a.bank);
     rank_acts.push_back(4 * longint'(a.cycle) + a.phase);
+    rank_owner.push_back(owner);
     if (owner >= 0) acts[owner].push_back(4 * longint'(a.cycle) + a.phase);
   end
 
@@ -132,7 +134,9 @@ task automatic check_act_spacing(int unsigned rank);
   for (int i = 4; i < rank_acts.size(); i++) begin
     longint gap;
     gap = rank_acts[i] - rank_acts[i-4];
-    if (gap < longint'(faw) + 4) begin
+    if (gap < longint'(faw) + 4 && rank_owner[i] >= 0 &&
+        !(rank_owner[i] inside {rank_owner[i-4], rank_owner[i-3], rank_owner[i-2], rank_owner[i-1]}))
+    begin
       held++;
       if (held <= 4) begin
         test_fail($sformatf("ACT at nCK %0d held by tFAW: the fourth ACT before it is at nCK %0d",
