@@ -51,8 +51,8 @@ covers it.
      - high
      - Every source registers its best two candidates, drops the one that
        issued and lets the second stand in.
-     - unit_arb (two requestors of one rank back to back). Soft part not
-       built in this release. Planned tests: soft_back_to_back, target4_stream
+     - unit_arb (two requestors of one rank back to back), soft_back_to_back,
+       target4_stream
    * - 5
      - The decision loop with bypass maximum, window compare, arbitration,
        phase placement and timing update needs about 2.95 ns against 2.5 ns.
@@ -77,8 +77,8 @@ covers it.
      - high
      - One RMW entry is reserved for each hard requestor, and soft requests
        share the rest.
-     - Reserved entries built. Soft part not built in this release. Planned
-       test: rmw_soft_saturate
+     - target1_soft_sat (hard partial writes while both soft ports saturate
+       rank 3 with narrow writes)
    * - 8
      - A soft row hit and an aged miss to one bank are offered together and
        placed on different phases, giving a read of a closed bank or a PRE
@@ -87,8 +87,8 @@ covers it.
      - Level 1 never issues a PRE or ACT to the bank of the same cycle's CAS,
        and a candidate whose bank was precharged or activated in the previous
        cycle is dropped.
-     - unit_arb. Soft part not built in this release. Planned test:
-       soft_same_bank
+     - unit_arb, soft_age_cap (row hits and an older miss to one bank),
+       soft_random, the device model in every test
    * - 9
      - Two reads a cycle apart and the first one returns a cycle late. Its
        data lands in the second read's window, passes ECC and returns with
@@ -118,10 +118,11 @@ covers it.
      - high
      - The hard refresh slot has a fixed length, computed from the active
        timing set with the worst level 2 wait, and holds the rank for
-       exactly that time. The scrubber is not built, so the slot holds no
-       scrub line and the commit does not check ScrubFit.
-     - Slot built in vd_ref. unit_ref. refresh_hard, refresh_random. Scrub
-       part not built.
+       exactly that time, scrub lines included. A commit whose slot does not
+       fit its window is refused with ScrubFit, and scrubbing stops at a
+       fixed point of the slot.
+     - unit_ref, refresh_hard, refresh_random, scrub_hard_bound,
+       scrub_fit_boundary
    * - 12
      - A hard read arrives just after power-down entry and waits tCKE, then
        tXP, 18 nCK against the 10 counted, plus the DFI low-power wakeup.
@@ -202,3 +203,93 @@ state of each fix.
        with all interference, added to the full wait before the slot.
      - Built in vd_ref, with the refresh term of the bound
      - unit_ref. refresh_hard, refresh_random
+
+3 Third review
+==============
+
+The changes that connect the soft scheduler, add the patrol scrubber and let a
+hard port take its next line after its last CAS decision were reviewed the
+same way, from the requirements and the revised plan alone. The findings and
+the fixes taken are below.
+
+.. list-table:: Third review
+   :header-rows: 1
+   :widths: 4 28 7 31 30
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - Four hard ports on one rank. A requestor whose next bank is already
+       precharged issues ACT and CAS without a PRE, so its two ACTs can come
+       31 nCK apart, under tFAW 34. With three other requestors' ACTs in the
+       window its ACT is held by tFAW, which the ACT wait of the bound does
+       not count.
+     - high
+     - A requestor's own ACTs are kept tFAW apart as part of its activeness,
+       so no hard ACT waits on another requestor's tFAW. The cost lies
+       inside the close term of the bound.
+     - unit_arb, act_faw_m4
+   * - 2
+     - A soft rank leaving self-refresh offers a read held by tXSDLL for
+       about 100 cycles and keeps the level 2 turn, while a saturated second
+       soft rank takes every CAS. Hard ranks get no CAS far beyond the 14.5
+       cycles a turn of another rank is allowed.
+     - high
+     - A rank whose CAS candidate is held by an exit time (tXSDLL, tXS,
+       tRFC, tXP, tMOD, tZQCS) or by CKE low offers no CAS to level 2, so it
+       neither takes nor keeps the turn.
+     - unit_arb, soft_srx_starve
+   * - 3
+     - A soft port writes line X and reads X before its B. The write is held
+       because a read waits, the read may not pass the older write to its
+       line, nothing ages, and neither response ever comes. The write drain
+       has a mirror case.
+     - high
+     - No change to the logic. A line counts as waiting for the hold and
+       drain rules only when no older access to its line is in the pool, so
+       the held write is not waited for by the read and is served. The
+       specification now states this rule, and the pool model contains the
+       holds, the drain and the pass count.
+     - unit_soft (hold and drain cases, which hang with the rule removed),
+       soft_hold_dep, make model
+   * - 4
+     - During a scrub phase the refresh unit shows only its hold, so a soft
+       rank's self-refresh entry or a commit PREA can close the scrub row
+       before its read or rewrite.
+     - high
+     - Power-down and self-refresh entries were already kept out of every
+       slot hold, which the specification now states. Init and commit
+       requests of a rank wait until its scrub phase has ended, and the
+       refresh credit falls only for a REF placed on the DFI.
+     - unit_ref, unit_pwr, scrub_sr_entry. commit_scrub still sees a commit
+       PREA in the first cycles of a scrub phase, before the scrub ACT, and
+       is a known issue
+   * - 5
+     - A scrub read held by tXSDLL after a PHY master self-refresh, or by a
+       loss of read synchronisation, runs past the fixed hard slot. tRFC then
+       ends after the slot and the ZQCS is dropped.
+     - medium
+     - The scrub phase is skipped while tXSDLL runs at the slot's PREA, and a
+       scrub read not decided by a fixed point of the slot is dropped with its
+       line left for the next slot, so REF, tRFC and ZQCS end in the slot.
+     - unit_ref, scrub_xsdll
+   * - 6
+     - The requirements let the scrubber yield to hard traffic, while each
+       hard slot grows by one scrub line (157 cycles with the DDR4-3200 set)
+       and every complete hard bound with it.
+     - medium
+     - Scrub accesses run only inside the rank's own refresh slot, which the
+       bound already holds. The specification states the cost per line,
+       worked out from the slot formula. make bound does not yet take the
+       scrub settings.
+     - scrub_hard_bound, target1_soft_sat, scrub_fit_boundary
+   * - 7
+     - The microarchitecture still described vd_soft as absent and gave the
+       old hard request rate.
+     - low
+     - Updated, with the rate of one read per 9 cycles and one write per 6.5
+       cycles per requestor.
+     - Document
