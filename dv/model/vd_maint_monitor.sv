@@ -930,7 +930,11 @@ module vd_maint_monitor
                      )
                      ));
             end
-            if (scrub_on(cfg) && scrub_count_in(k, CmdRd, lo, hi) != int'(cfg.refresh.scrub_count)) begin
+            // A slot whose PREA falls inside tXSDLL of an SRX has no scrub
+            // phase, and the last two cycles of that count may go either way
+            if (scrub_on(cfg) && scrub_count_in(k, CmdRd, lo, hi) != int'(cfg.refresh.scrub_count)
+                && !(scrub_count_in(k, CmdRd, lo, hi) == 0 && count_in(
+                k, CmdSrx, lo - (int'(cfg.timing.xsdll) + 3) / 4 - 2, lo + 8) != 0)) begin
               bad++;
               if (verbose)
                 fail($sformatf(
@@ -1320,13 +1324,27 @@ module vd_maint_monitor
     foreach (scrub_phases[i]) begin
       scrub_phase_t ph;
       int unsigned  want;
+      int           xsdll_cycles;
+      bit           xsdll_edge;
       ph = scrub_phases[i];
       if (ph.close == 0) continue;
       want = ph.count;
       if (ph.close_kind != CmdRef || entry_ref(ph.rank, 4 * ph.close)) want = 0;
 
+      // No scrub phase while tXSDLL of an SRX still runs at the PREA. The
+      // controller counts ceil(tXSDLL / 4) + 1 cycles from the SRX, and a
+      // PREA on the last two of them may go either way.
+      xsdll_cycles = (int'(cfg.timing.xsdll) + 3) / 4 + 1;
+      xsdll_edge   = 1'b0;
+      if (count_in(ph.rank, CmdSrx, longint'(ph.open) - xsdll_cycles + 1, longint'(ph.open)) != 0)
+        want = 0;
+      else if (count_in(ph.rank, CmdSrx, longint'(ph.open) - xsdll_cycles - 1,
+                        longint'(ph.open)) != 0)
+        xsdll_edge = 1'b1;
+
       // A soft rank's slot can reach its stop point early, a hard rank's is
       // sized for every line
+      if (xsdll_edge && ph.reads == 0 && ph.lines == 0) continue;
       if ((cfg.rank_hard[ph.rank] ? ph.reads != want : ph.reads > want) || ph.lines != ph.reads) begin
         fail($sformatf(
              "rank %0d: %0d scrub reads and %0d ACT from the PREA in cycle %0d to the %s in cycle %0d, expected %0d",

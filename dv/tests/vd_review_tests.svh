@@ -716,13 +716,20 @@ task automatic test_scrub_xsdll();
       $display("scrub_xsdll: grant in cycle %0d, SRX %0d, rank 1 scrub phase %0d to %0d, ACT %0d, RD %0d, %0d writes",
                rise, srx, u_maint.scrub_phases[index].open, u_maint.scrub_phases[index].close, act,
                rd, u_maint.scrub_phases[index].writes);
-      if (srx >= 0 && act >= 0 && 4 * (act - srx) < active_cfg.timing.xsdll) reached++;
+      // Section 15 gives a slot whose PREA falls inside tXSDLL no scrub phase
+      if (srx >= 0 && 4 * (longint'(u_maint.scrub_phases[index].open) - srx)
+          < longint'(active_cfg.timing.xsdll)) begin
+        reached++;
+        test_check(act < 0 || act > longint'(u_maint.scrub_phases[index].close), $sformatf(
+                   "scrub ACT of rank 1 in cycle %0d, in a slot whose PREA fell inside tXSDLL",
+                   act));
+      end
     end
     wait_until(now_cycle + frame);
   end
 
-  $display("scrub_xsdll: %0d scrub ACTs of rank 1 inside tXSDLL of the PHY master's SRX", reached);
-  test_check(reached > 0, "no scrub ACT of rank 1 came inside tXSDLL of an SRX");
+  $display("scrub_xsdll: %0d slots of rank 1 with their PREA inside tXSDLL of an SRX", reached);
+  test_check(reached > 0, "no slot of rank 1 had its PREA inside tXSDLL of an SRX");
 
   // ZQCS in every second slot of each hard rank
   wait_until(now_cycle + 2 * frame);
