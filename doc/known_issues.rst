@@ -5,10 +5,10 @@ Known issues
 1 Open items
 ============
 
-Every failing test, missed target, surviving mutant and feature not yet built
-is listed below with its reason. A failing test stays in the regression,
-marked ``xfail`` in its list, and does not stop CI. Figures name the make
-target that measured them.
+Every failing test, missed target, surviving mutant and part of the
+requirements not yet met is listed below with its reason. A failing test
+stays in the regression, marked ``xfail`` in its list, and does not stop CI.
+Figures name the make target that measured them.
 
 1.1 Failing tests
 -----------------
@@ -21,29 +21,31 @@ The table lists the tests that fail on the current design.
 
    * - Test
      - Reason
-   * - ``target2_random`` seed 2
-     - Data-bus utilization 0.593 against the target 0.633 (``make test``).
-       With some random starts the rank in turn waits on its own
-       write-to-read time while no other rank has a CAS ready, and the bus
-       idles 8 nCK. Seed 1 and the in-phase start reach 0.667. The
-       Verilator build draws other random starts from the same seeds, so
-       there seed 1 misses (0.593) and seed 2 reaches 0.653.
-   * - ``ecc_single_double`` seed 1
-     - CE_LOG1 and UE_LOG1 show row 0 instead of the row of the failing line.
-       The arbiter does not carry the row in its CAS decision, and the data
-       path logs the row from it.
+   * - ``commit_scrub`` seed 1, full build
+     - A commit PREA of rank 0 is decided in the first cycles of the rank's
+       scrub phase, before the scrub ACT (PREA in cycle 20478 of a phase
+       that opened in cycle 20474, scrub ACT in cycle 20483). Section 15
+       allows only the scrubber's commands from scrub_start until scrub_busy
+       falls. No row is closed under a scrub read, and the device model sees
+       no violation. The test also takes the phase to end at the REF, while
+       the specification ends it when scrub_busy falls, so three of its
+       seven flags (PREA in cycles 36890, 45082 and 61466) may be legal.
+   * - ``scrub_xsdll`` seed 1, full build
+     - The maintenance monitor flags a PHY master grant one cycle after its
+       request or acknowledge in the second and third update slots (cycles
+       29065 and 45065). Whether the design or the monitor's reading of
+       section 14.3 is wrong is not yet settled. The slots that fall inside
+       tXSDLL have no scrub phase and keep their REF and ZQCS, as section 15
+       gives.
+   * - ``scrub_sr_entry`` seed 1, full build
+     - Since the scrub phase was closed to other commands, the test's set-up
+       no longer makes the idle time end between a scrub ACT and its RD in
+       any of its runs, so its own precondition fails. No device, monitor or
+       design assertion error is reported.
    * - ``unit_ddr4_model`` seed 1, Verilator only
-     - The read check of ``legal_cas`` reports read data at nCK 228 wrong or
-       missing. The bench passes in the simulator. It fails the same way in
-       Verilator with the device model free of its no_inline_task hints, so
-       those are not the cause. The split PHY model is not yet ruled out,
-       because a Verilator build of the unsplit model did not finish
-       compiling.
-   * - ``pd_slot`` seed 1, full build
-     - A PDE is decided in the first cycle of a hard rank's refresh slot
-       (rank 2, cycle 3768) and undone by a PDX two cycles later. The
-       specification keeps power-down out of the slot. The power unit
-       decides its entry from the hold of the previous cycle.
+     - The read check of ``legal_cas`` reports wrong or missing read data at
+       nCK 228 in the Verilator build. The bench passes in the simulator
+       that CI runs. The split PHY model is not ruled out as the cause.
 
 1.2 Missed targets
 ------------------
@@ -57,63 +59,63 @@ The table lists the requirements' figures that are not met or not measured.
    * - Target
      - Status
    * - 400 MHz, whole controller
-     - ``make synth`` reports WNS -284.1 ps at ideal clocks (vd_timing, from
-       the registered CAS decision, which synthesis merges into one flop of
-       high fan-out) and +106.8 ps by the layout estimate. Every block laid
-       out alone by ``make pnr`` meets 2.5 ns at both corners. The whole
-       controller (666,135 cells) is not laid out.
-   * - Target 1 with soft saturation
-     - Not measured: the soft scheduler is not connected, so the soft ports
-       cannot load rank 3.
-   * - Target 2
-     - Met for the in-phase start and random-start seed 1, missed for
-       random-start seed 2 (section 1.1).
-   * - Target 3 (CKE-low residency, load enables)
-     - Not measured at the top level. The power unit's own bench reached a
-       self-refresh residency of 61 to 81 % with its idle settings.
-   * - Target 4 (soft throughput)
-     - Not measured: the soft scheduler is not connected.
-   * - Coverage of 90 % of lines and branches
-     - Met on the full build (99.7 % of lines, 98.8 % of branches, ``make
-       coverage``), but not in CI. The top-level tests of the reduced build
-       were not measured, and the test plan's cover points are not yet
-       placed in the RTL.
+     - Missed after two attempts. The last ``make synth`` of the whole
+       controller reports WNS -215.5 ps at ideal clocks, with 247 failing
+       endpoints. The worst path runs in vd_arb from the timing counters to
+       the registered CAS candidates. The run before the last review fixes
+       gave -381.9 ps at ideal clocks and +11.7 ps by the layout estimate.
+       vd_arb with vd_timing alone meets 2.5 ns (+20.2 ps, ``make synth
+       SYN_TOP=vd_arb SYN_SDC=syn/vd_arb.sdc``). The remaining paths are the
+       registered decision and the registers loaded from it in vd_hcmd,
+       vd_pwr, vd_ref and vd_dfi. Duplicating the decision per consumer was
+       not done.
+   * - Layout of the whole controller or of four ports
+     - ``make pnr`` lays out each block alone, because the design has no
+       reduced-port build. Its figures predate the soft scheduler, the
+       scrubber and the last back-end changes.
+   * - Coverage and formal in CI
+     - Not CI gates. ``make coverage`` measured 99.7 % of Verilator's line
+       points and 98.8 % of its branch points on the full build before the
+       last review fixes, without the top-level tests of BUILD=min, and no
+       cover points of a test plan are placed in the RTL. ``make formal``
+       holds every property at its depth but took 137 minutes on the shared
+       machine.
+   * - Target 2 from a Verilator start
+     - In the Verilator coverage run, ``target2_random`` seed 1 draws another
+       random start than the simulator and measured 0.593 against 0.633. It
+       was not measured again on the final design. The 18 random starts of
+       the simulator reach 0.667 or more.
 
-1.3 Features not built or not connected
----------------------------------------
+1.3 Parts not yet built
+-----------------------
 
-The table lists the parts of the specification that this release lacks.
+The table lists the parts of the requirements that this release lacks.
 
-.. list-table:: Features
+.. list-table:: Parts not built
    :header-rows: 1
    :widths: 26 74
 
-   * - Feature
+   * - Part
      - Status
-   * - Soft-rank scheduler
-     - Built with its own bench (``unit_soft``, in CI) but not connected in
-       vd_ddrc. A line from a soft port is never accepted, so traffic to a
-       soft port stalls.
-   * - Patrol scrubber
-     - Not built. The refresh slot is sized for no scrub lines and the
-       ScrubFit commit check is absent.
-   * - Coverage and formal in CI
-     - Not yet in CI. ``make coverage`` and ``make formal`` run by hand, and
-       their figures are in the README.
-   * - Formal run time
-     - ``make formal`` passed, but took 137 minutes on the shared machine
-       (33 minutes of process time for its longest task), far above a CI
-       step.
-   * - Reduced build in the coverage figures
-     - The top-level tests of BUILD=min were not measured. Their bench was
-       not built, because the full top-level bench took 31 minutes to build on
-       the shared machine. The unit benches of the reduced build were
-       measured.
+   * - Bound with scrubbing
+     - ``make bound`` does not take SCRUB_EN or SCRUB_COUNT. The cost of one
+       scrub line per hard slot (157 cycles on every complete bound with the
+       DDR4-3200 set) is worked out in the specification from the slot
+       formula and not printed by the bound.
+   * - Scrub abort path test
+     - The drop of a scrub read still undecided at the abort point has no
+       bench case. It was run once with every scrub read forced to abort,
+       outside the regression.
+   * - Reduced build in coverage
+     - The top-level tests of BUILD=min are not in the coverage figures,
+       because the top-level bench took 31 minutes to build in Verilator on
+       the shared machine.
 
-1.4 Weaknesses found by review
-------------------------------
+1.4 Weaknesses
+--------------
 
-The table lists faults found by reading the design that no test shows yet.
+The table lists faults and limits found by review or by probes that no
+failing test shows.
 
 .. list-table:: Weaknesses
    :header-rows: 1
@@ -121,55 +123,61 @@ The table lists faults found by reading the design that no test shows yet.
 
    * - Item
      - Reason
-   * - Refresh slot longer than its window
-     - A timing set whose refresh slot exceeds W = tREFI / 32 is not refused
-       at commit. vd_ref clips the slot and a REF or ZQCS can be lost; only
-       a simulation assertion catches it.
-   * - Update slot during DFI low power
-     - The update slot does not wait for the DFI low-power exit. Firmware
-       must keep LP_WAKEUP_CYCLES below 14 when LP_EN and UPD_SLOT are both
-       set.
-   * - Soft refresh credit in self-refresh
-     - The soft-rank refresh credit drifts towards -8 while the rank is in
-       self-refresh. Harmless while the soft scheduler is not connected.
-   * - Rank without a CKE entry in the init table
-     - Refresh and commit requests reach a rank whose CKE the table never
-       raised, and a commit then hangs. The specification requires a CKE
-       entry for every rank.
-   * - Self-refresh entry REF of a soft rank
-     - The REF that precedes SRE is not placed in the rank's refresh window,
-       so it can fall within tRFC of another rank's slot REF (359 nCK apart
-       in ``self_refresh`` seed 1, tRFC 560). The requirement says no two
-       ranks refresh together. The maintenance monitor counts these overlaps
-       instead of failing.
-   * - Complete-bound table for writes
-     - Section 12.6 of the specification lists open and close writes without
-       the self-refresh PHY-master term X_sr (883 and 918 cycles), while its
-       text adds X_sr to every type. The model and ``make bound`` follow the
-       text (995 and 1030).
+   * - Scrub walk
+     - The walk covers all 2^17 rows whatever the device size, and it
+       advances past a line whose read was lost to a loss of read
+       synchronisation.
+   * - Scrubbing on a soft rank
+     - A refresh slot that the credit forces still scrubs while the rank's
+       port traffic waits.
+   * - Scrub and the idle count
+     - Sections 14.4 and 14.5 do not say whether scrub commands restart a
+       rank's idle count. The design restarts it.
+   * - Target 3 margin
+     - The CKE-low residency of 86.3 % is close to 85 %. A harder idle
+       pattern (a 1 KiB burst per port every 352 cycles) gave about 76 %,
+       partly because power-down is not entered during tRFC.
+   * - Worst-case tests
+     - The directed worst cases reach 0.39 to 0.48 of the bound and do not
+       exercise the update-slot or power-down terms.
+   * - Gaps with a soft rank
+     - A soft rank's candidates cannot be seen at the DFI, so on map h3s1
+       the target 2 tests count bus gaps while every rank has a candidate
+       but do not fail on them.
+   * - Level 2 reference in ``unit_arb``
+     - The reference does not model scrub candidates, so its comparison is
+       off during the bench's scrub phases. Its other checks run there.
+   * - Hard rank left with CKE low
+     - A hard rank whose CKE stays low under a configuration committed
+       before init is held, and traffic to it waits without end.
+   * - Own tFAW spacing
+     - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
+       a burst of bank openings. Target 2 is still met.
+   * - File size
+     - vd_timing.sv holds about 1,100 lines, above the split guide of about
+       600 lines of logic.
+   * - Formatting
+     - The Verible flag file does not reproduce the committed formatting,
+       so ``make format`` is not run.
+   * - Ordering model run time
+     - The pool model takes about 200 s of its 300 s limit with two threads,
+       and ``make model`` does not limit rumur's threads.
    * - Top-level testbench under Verilator
-     - The testbench keeps its large tasks out of line in Verilator
-       (``no_inline_task``), because inlined into one process they made a
-       C++ function too large to compile. Those tasks use module state,
-       which Verilator reports as IMPURE and the build waives. Verilator
-       gives no guarantee on the order of such tasks against other processes
-       for the state they write, so a difference between the simulator and
-       Verilator in a testbench check should be read with this in mind.
-   * - AXI bus-functional model warning
-     - The 4 KB crossing warning measures an unaligned INCR burst from its
-       unaligned start address and can warn on a legal burst. It is a
-       warning only and changes no check.
+     - Large testbench tasks are kept out of line in Verilator
+       (``no_inline_task``), and the IMPURE warning this gives is waived.
+       Verilator does not order such tasks against other processes for the
+       state they write, so a difference between the two simulators in a
+       testbench check should be read with this in mind.
    * - Latency bound
-     - The bound is safe but large (134 cycles for an open read without
-       maintenance, 1002 with refresh and the update slot, ``make bound``).
-       Its largest part is a rank that keeps its turn while it waits on its
-       own write-to-read time.
+     - The bound is safe but large (140 cycles for an open read without
+       maintenance, 1008 with refresh, ZQ and an update slot of 256 cycles,
+       ``make bound``).
 
 1.5 Surviving mutants
 ---------------------
 
 The table lists the rows of ``dv/mutants/mutants.tsv`` that no test kills yet
-and are not waived.
+and that are not waived. They are deliberate test bugs.
 
 .. list-table:: Surviving mutants
    :header-rows: 1
@@ -177,26 +185,16 @@ and are not waived.
 
    * - Mutant
      - Reason
-   * - M01 (vd_pwr_rank)
-     - The self-refresh idle counter never counts. No test enters
-       self-refresh through SR_IDLE.
    * - M02 (vd_csr_commit)
-     - The overlap check scans fewer port pairs. The refusal cases of
-       ``commit_refused`` and ``unit_csr`` place their overlaps on pairs the
-       reduced scan still reaches.
+     - The overlap scan reaches fewer port pairs. ``commit_refused`` places
+       overlaps on all 28 port pairs and every bank-entry pair and times each
+       refusal, and still sees no difference. An input that reaches the
+       changed commit code is not known.
    * - M08 (vd_axi_port)
      - The line is in assertion-only code that synthesis removes, so the
        design is unchanged. The equivalence run on the whole port did not
        finish within its 15-minute limit.
-   * - M12 (vd_ref_upd)
-     - The controller-update timeout never counts. The PHY models always
-       acknowledge a controller update, so the timeout path is not
-       exercised.
-   * - M29 (vd_arb)
-     - The rank in turn no longer issues on its own turn when it can issue
-       but not follow within tRTR. Other ranks then fill the bus and every
-       check still passes, so no test shows the lost turn.
-   * - M31 (vd_arb)
-     - The turn bookkeeping for a CAS served in turn is inverted. The
-       arbiter stays legal and ordered, and no test measures the turn
-       order closely enough to show it.
+   * - M35 (vd_soft)
+     - With WR_HIGH 0 the mutant holds reads while writes wait. No test
+       checks that reads are not held behind writes without batching, and
+       the order it gives is legal.
