@@ -78,6 +78,14 @@ module vd_bound_monitor
   bound_class_e    last_class    [NumPorts];
   hard_request_t   last_req      [NumPorts];
 
+  // Closed requests in closing order, kept while log_cas is set
+  typedef struct {
+    int unsigned   port;
+    hard_request_t req;
+  } closed_t;
+
+  closed_t closed_log[$];
+
   function automatic void clear_counts();
     foreach (port_cas[p]) port_cas[p] = 0;
     foreach (port_hits[p]) port_hits[p] = 0;
@@ -223,6 +231,7 @@ module vd_bound_monitor
     last_latency[p] = latency;
     last_class[p] = cls;
     last_req[p] = req[p];
+    if (log_cas) closed_log.push_back('{p, req[p]});
     if (req[p].first_open) port_hits[p]++;
     if (req[p].exempt) begin
       exempted++;

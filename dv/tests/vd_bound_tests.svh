@@ -19,6 +19,8 @@ task automatic bound_tests(input string name, output bit found);
     "bound_refresh_scrub":  test_bound_refresh();
     "bound_update_slot":    test_bound_update();
     "bound_pd_exit":        test_bound_pd_exit();
+    "bound_cas_wait_rd":    test_cas_wait(1'b0);
+    "bound_cas_wait_wr":    test_cas_wait(1'b1);
     default:                found = 1'b0;
   endcase
 endtask
@@ -719,5 +721,305 @@ task automatic test_bound_pd_exit();
   lp_ack_hold = 0;
   print_terms("power-down exit with DFI low power");
   test_check(met >= 4, $sformatf("only %0d requests met the low-power handshake", met));
+  check_max_latency();
+endtask
+
+// ===========================================================================
+// bound_cas_wait_rd, bound_cas_wait_wr: the CAS wait term at its worst
+// ===========================================================================
+// Every port runs a stream of open lines, so each rank's requestors stay
+// backlogged with reads and writes that hold each other by tWTR, tRTW and
+// tCCD. Every hard request is a victim whose wait from its latest offer to
+// its data start is compared with CL + 3 + C_x. The first trial is the
+// placement of section 12.3: on ranks 1 to 3 the even port writes and the
+// odd port reads in one bank group, so each read turn starts behind the
+// rank's own write and keeps the turn for the write after it, and on rank 0
+// port 0 writes in the bank group that port 1 reads (reads where port 1
+// writes, for a write victim). Later trials change up to three lines or
+// start delays of the best trial so far and keep the change when the worst
+// wait of the test's type does not drop.
+
+localparam int unsigned CasStreamLines = 12;
+
+// Lines of one port in a trial, each a read or write to a bank group
+typedef struct {
+  logic [CasStreamLines-1:0]      write;
+  logic [CasStreamLines-1:0][1:0] group;
+  int unsigned                    delay;
+} cas_stream_t;
+
+typedef struct {
+  bit          valid;
+  longint      wait_nck;
+  int unsigned port;
+  bit          write;
+  longint      offer;
+  longint      data;
+  int unsigned own;
+  int unsigned others[NumRanks];
+  bit          kept;
+  bit          turnaround;
+  bit          older_fits;
+  bit          aligned;
+  string       bursts;
+} cas_victim_t;
+
+function automatic cas_stream_t uniform_stream(bit write, int unsigned group, int unsigned delay);
+  cas_stream_t s;
+  s.write = write ? '1 : '0;
+  for (int i = 0; i < CasStreamLines; i++) s.group[i] = 2'(group);
+  s.delay = delay;
+  return s;
+endfunction
+
+function automatic string stream_name(cas_stream_t s);
+  string text;
+  text = $sformatf("+%0d:", s.delay);
+  for (int i = 0; i < CasStreamLines; i++)
+  text = {text, $sformatf(" %s%0d", s.write[i] ? "W" : "R", s.group[i])};
+  return text;
+endfunction
+
+// A line is posted only once the one before it has started, because a port
+// may pass a write with a read
+task automatic cas_stream(int unsigned port, cas_stream_t s);
+  busy_ports++;
+  repeat (s.delay) @(posedge clk);
+  for (int unsigned i = 0; i < CasStreamLines; i++) begin
+    addr_t line;
+    line = port_cell(port, s.group[i] + 4 * (i % 2), i % 16, 0);
+    @(negedge clk);
+    if (s.write[i]) write_line(port, 8'h3F, line);
+    else read_line(port, 8'h3F, line);
+    @(posedge clk iff trace_start[port]);
+  end
+  axi_wait(port, 20000);
+  busy_ports--;
+endtask
+
+// Requestor spacing of section 11.2 with the bank group of the previous CAS
+function automatic longint group_spacing(bit previous_write, bit write, bit same_group);
+  timing_t t;
+  t = active_cfg.timing;
+  if (previous_write && !write) return t.cwl + 4 + (same_group ? t.wtr_l : t.wtr_s);
+  return own_spacing(previous_write, write);
+endfunction
+
+// Wait of one open request from the latest cycle that can offer its CAS to
+// its data start, and the bursts decided in between. An unknown bank group
+// of the previous CAS counts as the same group, which gives the later offer.
+function automatic cas_victim_t cas_victim(int unsigned port, hard_request_t r, int previous_group,
+                                           int unsigned requestors);
+  cas_victim_t v;
+  timing_t     t;
+  longint      offer;
+  bit          last_write[NumRanks];
+  int          last_group[NumRanks];
+  int          previous;
+
+  t = active_cfg.timing;
+  v = '{default: 0, bursts: ""};
+  if (!r.first_open || r.cas_nck < 0) return v;
+
+  offer = 4 * (longint'(r.start) + EventGap);
+  if (r.prev_nck >= 0) begin
+    offer = max_nck(
+        offer,
+        cycle_nck(
+            r.prev_nck + group_spacing(
+                r.prev_write, r.cas_write, previous_group < 0 || previous_group == r.bank[3:2]))
+    );
+  end
+  v.valid    = 1'b1;
+  v.port     = port;
+  v.write    = r.cas_write;
+  v.offer    = offer;
+  v.data     = r.cas_nck + (r.cas_write ? t.cwl : t.cl);
+  v.wait_nck = v.data - offer;
+
+  // Bursts ahead of the victim
+  foreach (last_group[q]) last_group[q] = -1;
+  previous = -1;
+  foreach (u_bound.cas_log[i]) begin
+    longint      at;
+    int unsigned q;
+    int          group;
+    bit          write;
+    at    = 4 * (longint'(u_bound.cas_log[i].cycle) - CmdDelay) + u_bound.cas_log[i].phase;
+    q     = u_bound.cas_log[i].rank;
+    group = u_bound.cas_log[i].bank[3:2];
+    write = u_bound.cas_log[i].write;
+    if (at >= offer && at < r.cas_nck) begin
+      v.bursts = {
+        v.bursts,
+        $sformatf(
+            " r%0d:%s:bg%0d@%0d", q, write ? "WR" : "RD", group, at + (write ? t.cwl : t.cl) - offer
+        )
+      };
+      if (q == r.rank) begin
+        v.own++;
+        if (r.cas_write ? (!write || group == r.bank[3:2]) : (write && group == r.bank[3:2]))
+          v.older_fits = 1'b1;
+      end else begin
+        v.others[q]++;
+        if (previous == int'(q)) v.kept = 1'b1;
+        if (!write && last_write[q] && last_group[q] == group) v.turnaround = 1'b1;
+      end
+      previous = q;
+    end
+    last_write[q] = write;
+    last_group[q] = group;
+  end
+
+  v.aligned = v.own == requestors - 1 && v.kept && v.turnaround && v.older_fits;
+  for (int q = 0; q < NumRanks; q++) begin
+    if (q != r.rank && v.others[q] < requestors) v.aligned = 1'b0;
+  end
+  return v;
+endfunction
+
+task automatic test_cas_wait(bit write);
+  /*verilator no_inline_task*/
+  cfg_t         cfg;
+  bound_terms_t b;
+  cas_stream_t  best      [NumPorts];
+  cas_stream_t  trial     [NumPorts];
+  longint       best_wait;
+  cas_victim_t  worst     [       2];
+  cas_stream_t  worst_at  [       2] [NumPorts];
+  int unsigned  aligned   [       2];
+  int unsigned  trials;
+
+  cfg = make_cfg("h4");
+  start_watchdog(400000);
+  bring_up(cfg);
+  preload_all(1, 16);
+  b = bound_terms(cfg, 0);
+
+  // The read latency is learned before the trials
+  for (int p = 0; p < NumPorts; p++) read_line(p, 8'h3F, port_cell(p, 0, 0, 0));
+  axi_wait_all(20000);
+  repeat (CmdDelay + 16) @(posedge clk);
+  u_bound.settle();
+
+  // Placement of section 12.3
+  for (int q = 1; q < NumRanks; q++) begin
+    trial[2*q]   = uniform_stream(1'b1, q, 2 * q);
+    trial[2*q+1] = uniform_stream(1'b0, q, 2 * q + 1);
+  end
+  trial[0]  = uniform_stream(!write, 0, 8);
+  trial[1]  = uniform_stream(write, 0, 8);
+  best      = trial;
+  best_wait = -1;
+  aligned   = '{0, 0};
+  worst     = '{'{default: 0, bursts: ""}, '{default: 0, bursts: ""}};
+  trials    = 128;
+
+  for (int unsigned i = 0; i < trials; i++) begin
+    longint      trial_wait;
+    longint      first;
+    int          previous_group[NumPorts];
+    cas_victim_t trial_worst   [       2];
+
+    if (i > 0) begin
+      trial = best;
+      for (int n = $urandom_range(1, 3); n > 0; n--) begin
+        int unsigned p;
+        int unsigned change;
+        p      = $urandom_range(NumPorts - 1);
+        change = $urandom_range(2);
+        case (change)
+          0:       trial[p].write[$urandom_range(CasStreamLines-1)] ^= 1'b1;
+          1:       trial[p].group[$urandom_range(CasStreamLines-1)] = 2'($urandom_range(3));
+          default: trial[p].delay = $urandom_range(15);
+        endcase
+      end
+    end
+
+    u_bound.cas_log.delete();
+    u_bound.closed_log.delete();
+    u_bound.log_cas = 1'b1;
+    first           = now_cycle;
+    for (int p = 0; p < NumPorts; p++) begin
+      fork
+        automatic int unsigned port = p;
+        cas_stream(port, trial[port]);
+      join_none
+    end
+    #0;
+    wait (busy_ports == 0);
+    repeat (CmdDelay + 16) @(posedge clk);
+    u_bound.settle();
+    u_bound.log_cas = 1'b0;
+
+    // Every closed request is a victim
+    trial_wait      = -1;
+    trial_worst     = '{'{default: 0, bursts: ""}, '{default: 0, bursts: ""}};
+    foreach (previous_group[p]) previous_group[p] = -1;
+    foreach (u_bound.closed_log[k]) begin
+      cas_victim_t v;
+      int unsigned p;
+      p                 = u_bound.closed_log[k].port;
+      v                 = cas_victim(p, u_bound.closed_log[k].req, previous_group[p], b.requestors);
+      previous_group[p] = u_bound.closed_log[k].req.bank[3:2];
+      if (!v.valid || u_bound.closed_log[k].req.start < first) continue;
+      note_term("own-rank bursts in the CAS wait (FCFS)", v.own, b.requestors - 1);
+      if (v.aligned) aligned[v.write]++;
+      if (!trial_worst[v.write].valid || v.wait_nck > trial_worst[v.write].wait_nck)
+        trial_worst[v.write] = v;
+    end
+
+    for (int k = 0; k < 2; k++) begin
+      if (!trial_worst[k].valid) continue;
+      if (!worst[k].valid || trial_worst[k].wait_nck > worst[k].wait_nck) begin
+        worst[k]    = trial_worst[k];
+        worst_at[k] = trial;
+      end
+    end
+    if (trial_worst[write].valid) trial_wait = trial_worst[write].wait_nck;
+    $display("cas wait: trial %0d: worst read %0d nCK, worst write %0d nCK%s", i,
+             trial_worst[0].valid ? trial_worst[0].wait_nck : -1,
+             trial_worst[1].valid ? trial_worst[1].wait_nck : -1,
+             (trial_wait >= best_wait) ? ", kept" : "");
+    if (i == 0 && trial_worst[write].valid) begin
+      $display("  worst %s of the placement: port %0d, bursts:%s", write ? "write" : "read",
+               trial_worst[write].port, trial_worst[write].bursts);
+    end
+    if (trial_wait >= best_wait) begin
+      best      = trial;
+      best_wait = trial_wait;
+    end
+  end
+
+  // Worst victims, their bursts and the streams that built them
+  for (int k = 0; k < 2; k++) begin
+    if (!worst[k].valid) continue;
+    $display("");
+    $display(
+        "cas wait: worst %s: port %0d, offered at nCK %0d, data at %0d, %0d nCK, %0d own-rank bursts, aligned %0b",
+        k ? "write" : "read", worst[k].port, worst[k].offer, worst[k].data, worst[k].wait_nck,
+        worst[k].own, worst[k].aligned);
+    $display("  bursts (rank:type:group@data start after the offer):%s", worst[k].bursts);
+    for (int p = 0; p < NumPorts; p++) $display("  port %0d %s", p, stream_name(worst_at[k][p]));
+  end
+
+  note_term("C_rd: read CAS wait after CL + 3, nCK", worst[0].wait_nck - (cfg.timing.cl + 3),
+            b.c_rd);
+  note_term("C_wr: write CAS wait after CL + 3, nCK", worst[1].wait_nck - (cfg.timing.cl + 3),
+            b.c_wr);
+  note_term("read CAS wait, offer to data start, nCK", worst[0].wait_nck,
+            cfg.timing.cl + 3 + b.c_rd);
+  note_term("write CAS wait, offer to data start, nCK", worst[1].wait_nck,
+            cfg.timing.cl + 3 + b.c_wr);
+  print_terms(write ? "write CAS wait" : "read CAS wait");
+  $display("cas wait: %0d read and %0d write victims in the placement of section 12.3", aligned[0],
+           aligned[1]);
+
+  // Reach: a victim of the test's type waited behind the older requestor of
+  // its rank, with a kept second CAS, a write-to-read turnaround and M
+  // bursts of every other rank ahead of it
+  test_check(worst[0].valid && worst[1].valid, "no open read or write was measured");
+  test_check(aligned[write] > 0, $sformatf(
+             "no %s waited in the placement of section 12.3", write ? "write" : "read"));
   check_max_latency();
 endtask
