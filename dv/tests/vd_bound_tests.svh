@@ -775,8 +775,9 @@ endfunction
 function automatic string stream_name(cas_stream_t s);
   string text;
   text = $sformatf("+%0d:", s.delay);
-  for (int i = 0; i < CasStreamLines; i++)
-  text = {text, $sformatf(" %s%0d", s.write[i] ? "W" : "R", s.group[i])};
+  for (int i = 0; i < CasStreamLines; i++) begin
+    text = {text, $sformatf(" %s%0d", s.write[i] ? "W" : "R", s.group[i])};
+  end
   return text;
 endfunction
 
