@@ -782,7 +782,9 @@ function automatic string stream_name(cas_stream_t s);
 endfunction
 
 // A line is posted only once the one before it has started, because a port
-// may pass a write with a read
+// may pass a write with a read. The start pulse is polled rather than waited
+// for with iff, because Verilator 5.052 then shares the port argument among
+// the concurrent calls.
 task automatic cas_stream(int unsigned port, cas_stream_t s);
   busy_ports++;
   repeat (s.delay) @(posedge clk);
@@ -792,7 +794,7 @@ task automatic cas_stream(int unsigned port, cas_stream_t s);
     @(negedge clk);
     if (s.write[i]) write_line(port, 8'h3F, line);
     else read_line(port, 8'h3F, line);
-    @(posedge clk iff trace_start[port]);
+    do @(posedge clk); while (!trace_start[port]);
   end
   axi_wait(port, 20000);
   busy_ports--;
