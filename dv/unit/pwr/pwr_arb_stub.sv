@@ -28,6 +28,8 @@ module pwr_arb_stub
   // ===========================================================================
   // The rules are those the timing tracker applies to maintenance and to
   // the first commands after an exit. Bank timing does not matter here.
+  // The state changes by nonblocking assignment only, so every process that
+  // reads this cycle's decision at the clock edge sees the same one.
   cke_e                      cke       [NumRanks];
   longint                    last_pde  [NumRanks];
   longint                    last_pdx  [NumRanks];
@@ -37,6 +39,7 @@ module pwr_arb_stub
   longint                    last_rd   [NumRanks];
   longint                    last_wr   [NumRanks];
   longint                    last_ref  [NumRanks];
+  longint                    last_zqcs [NumRanks];
   longint                    last_prea [NumRanks];
   logic       [NumBanks-1:0] open_q    [NumRanks];
 
@@ -50,15 +53,14 @@ module pwr_arb_stub
   int                        bank_q;
   bit                        pre_q;
 
-  function automatic longint exit_gap(input int r, input bit read);
+  // A PDE may fall inside tRFC, every other command waits for it
+  function automatic longint exit_gap(input int r, input bit read, input bit refresh);
     timing_t t;
-    t = cfg_i.timing;
-    return lmax(
-        lmax(
-            last_pdx[r] + longint'(t.xp), last_srx[r] + (read ? t.xsdll : t.xs)
-        ),
-        last_ref[r] + longint'(t.rfc)
-    );
+    longint  at;
+    t  = cfg_i.timing;
+    at = lmax(last_pdx[r] + longint'(t.xp), last_srx[r] + (read ? t.xsdll : t.xs));
+    at = lmax(at, last_zqcs[r] + longint'(t.zqcs));
+    return refresh ? lmax(at, last_ref[r] + longint'(t.rfc)) : at;
   endfunction
 
   // Earliest nCK of a command, or Never when the state forbids it
@@ -66,7 +68,7 @@ module pwr_arb_stub
     timing_t t;
     longint  at;
     t  = cfg_i.timing;
-    at = exit_gap(r, cmd == CmdRd);
+    at = exit_gap(r, cmd == CmdRd, cmd != CmdPde);
     unique case (cmd)
       CmdPde: begin
         if (cke[r] != CkeUp) return Never;
@@ -212,18 +214,19 @@ module pwr_arb_stub
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < NumRanks; r++) begin
-        cke[r]       = CkeDown;
-        last_pde[r]  = Never;
-        last_pdx[r]  = Never;
-        last_sre[r]  = Never;
-        last_srx[r]  = Never;
-        last_rise[r] = Never;
-        last_rd[r]   = Never;
-        last_wr[r]   = Never;
-        last_ref[r]  = Never;
-        last_prea[r] = Never;
-        open_q[r]    = '0;
-        late_q[r]    = 0;
+        cke[r]       <= CkeDown;
+        last_pde[r]  <= Never;
+        last_pdx[r]  <= Never;
+        last_sre[r]  <= Never;
+        last_srx[r]  <= Never;
+        last_rise[r] <= Never;
+        last_rd[r]   <= Never;
+        last_wr[r]   <= Never;
+        last_ref[r]  <= Never;
+        last_zqcs[r] <= Never;
+        last_prea[r] <= Never;
+        open_q[r]    <= '0;
+        late_q[r]    <= 0;
       end
       slot_q    <= '0;
       touched_q <= '0;
@@ -237,8 +240,8 @@ module pwr_arb_stub
 
       if (cas_issue_o.valid) begin
         nck = 4 * cycle_i + cas_issue_o.phase;
-        if (cas_issue_o.cmd == CmdRd) last_rd[cas_issue_o.rank] = nck;
-        else last_wr[cas_issue_o.rank] = nck;
+        if (cas_issue_o.cmd == CmdRd) last_rd[cas_issue_o.rank] <= nck;
+        else last_wr[cas_issue_o.rank] <= nck;
       end
 
       if (pa_issue_o.valid) begin
@@ -247,39 +250,40 @@ module pwr_arb_stub
         nck = 4 * cycle_i + pa_issue_o.phase;
         unique case (pa_issue_o.cmd)
           CmdPde: begin
-            cke[r]      = CkeDown;
-            last_pde[r] = nck;
+            cke[r]      <= CkeDown;
+            last_pde[r] <= nck;
           end
           CmdSre: begin
-            cke[r]      = CkeSelf;
-            last_sre[r] = nck;
-            last_ref[r] = nck;
+            cke[r]      <= CkeSelf;
+            last_sre[r] <= nck;
+            last_ref[r] <= nck;
           end
           CmdPdx: begin
-            cke[r]       = CkeUp;
-            last_pdx[r]  = nck;
-            last_rise[r] = nck;
+            cke[r]       <= CkeUp;
+            last_pdx[r]  <= nck;
+            last_rise[r] <= nck;
           end
           CmdSrx: begin
-            cke[r]       = CkeUp;
-            last_srx[r]  = nck;
-            last_rise[r] = nck;
+            cke[r]       <= CkeUp;
+            last_srx[r]  <= nck;
+            last_rise[r] <= nck;
           end
           CmdPrea: begin
-            open_q[r]    = '0;
-            last_prea[r] = nck;
+            open_q[r]    <= '0;
+            last_prea[r] <= nck;
           end
-          CmdPre:  open_q[r][{pa_issue_o.bg, pa_issue_o.ba}] = 1'b0;
-          CmdAct:  open_q[r][{pa_issue_o.bg, pa_issue_o.ba}] = 1'b1;
-          CmdRef:  last_ref[r] = nck;
+          CmdPre:  open_q[r][{pa_issue_o.bg, pa_issue_o.ba}] <= 1'b0;
+          CmdAct:  open_q[r][{pa_issue_o.bg, pa_issue_o.ba}] <= 1'b1;
+          CmdRef:  last_ref[r] <= nck;
+          CmdZqcs: last_zqcs[r] <= nck;
           default: ;
         endcase
       end
 
       // A new request waits a random time, a held one keeps its count
       for (int r = 0; r < NumRanks; r++) begin
-        if (maint_i[r] != slot_q[r]) late_q[r] = $urandom_range(0, MaxLate);
-        else if (late_q[r] > 0) late_q[r]--;
+        if (maint_i[r] != slot_q[r]) late_q[r] <= $urandom_range(0, MaxLate);
+        else if (late_q[r] > 0) late_q[r] <= late_q[r] - 1;
         touched_q[r] <= (cas_issue_o.valid && int'(cas_issue_o.rank) == r) ||
                         (pa_issue_o.valid && int'(pa_issue_o.rank) == r);
       end

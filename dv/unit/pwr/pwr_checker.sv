@@ -49,6 +49,7 @@ module pwr_checker
     output int     own_ref_count_o,
     output int     slot_sre_count_o,
     output int     pde_scrub_count_o,
+    output int     pde_rfc_count_o,
     output longint low_cycles_o     [NumRanks],
     output longint self_cycles_o    [NumRanks]
 );
@@ -78,6 +79,10 @@ module pwr_checker
   cke_e                  prior_q    [NumRanks];
   longint                last_normal[NumRanks];
   longint                last_scrub [NumRanks];
+  longint                last_ref   [NumRanks];
+  longint                last_ref_at[NumRanks];
+  longint                last_zqcs  [NumRanks];
+  longint                idle_least [NumRanks];
   bit                    own_prior_q[NumRanks];
 
   maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
@@ -126,6 +131,10 @@ module pwr_checker
         last_wr[r]       = Never;
         last_normal[r]   = Never;
         last_scrub[r]    = Never;
+        last_ref[r]      = Never;
+        last_ref_at[r]   = Never;
+        last_zqcs[r]     = Never;
+        idle_least[r]    = 0;
         open_q[r]        = '0;
         owed[r]          = 1'b0;
         prior_q[r]       = CkeDown;
@@ -155,6 +164,7 @@ module pwr_checker
       own_ref_count_o   = 0;
       slot_sre_count_o  = 0;
       pde_scrub_count_o = 0;
+      pde_rfc_count_o   = 0;
       for (int r = 0; r < NumRanks; r++) slot_owed[r] = 1'b0;
     end else begin
       timing_t t;
@@ -164,6 +174,13 @@ module pwr_checker
       bit      own_before[NumRanks];
       t        = cfg_i.timing;
       slot_ref = cfg_i.refresh.ref_en && (cfg_i.timing.refi / 32 != 0);
+
+      // A commit may change PD_IDLE while an entry is due. The smallest value
+      // since the last normal command of the rank then applies.
+      for (int r = 0; r < NumRanks; r++) begin
+        if (idle_least[r] > longint'(cfg_i.pwr.pd_idle))
+          idle_least[r] = longint'(cfg_i.pwr.pd_idle);
+      end
 
       for (int r = 0; r < NumRanks; r++) begin
         prior[r]      = cke[r];
@@ -185,9 +202,15 @@ module pwr_checker
         nck = 4 * cycle_i + cas_issue_i.phase;
         rule(cke[r] == CkeUp, r, "CAS with CKE low");
         rule(!hold_i[r] || cas_issue_i.src == SrcScrub, r, "CAS to a held rank");
-        if (cas_issue_i.src == SrcScrub) last_scrub[r] = cycle_i;
-        else last_normal[r] = cycle_i;
+        if (cas_issue_i.src == SrcScrub) begin
+          last_scrub[r] = cycle_i;
+        end else begin
+          last_normal[r] = cycle_i;
+          idle_least[r]  = longint'(cfg_i.pwr.pd_idle);
+        end
         rule(nck >= last_pdx[r] + longint'(t.xp), r, "CAS before tXP");
+        rule(nck >= last_ref[r] + longint'(t.rfc), r, "CAS before tRFC");
+        rule(nck >= last_zqcs[r] + longint'(t.zqcs), r, "CAS before tZQCS");
         if (cas_issue_i.cmd == CmdRd) begin
           rule(nck >= last_srx[r] + longint'(t.xsdll), r, "read before tXSDLL");
           last_rd[r] = nck;
@@ -218,6 +241,7 @@ module pwr_checker
         end else begin
           rule(!hold_i[r], r, "normal command to a held rank");
           last_normal[r] = cycle_i;
+          idle_least[r]  = longint'(cfg_i.pwr.pd_idle);
         end
 
         unique case (cmd)
@@ -228,6 +252,9 @@ module pwr_checker
             rule(nck >= last_wr[r] + longint'(t.wrpden), r, "CKE low before tWRPDEN");
             rule(nck >= last_pdx[r] + longint'(t.xp), r, "CKE low before tXP");
             rule(nck >= last_srx[r] + longint'(t.xs), r, "CKE low before tXS");
+            rule(nck >= last_zqcs[r] + longint'(t.zqcs), r, "CKE low before tZQCS");
+            rule(cycle_i >= last_ref_at[r] + 2, r, "CKE low in the cycle after a REF");
+            rule(cmd == CmdPde || nck >= last_ref[r] + longint'(t.rfc), r, "SRE before tRFC");
             own[r] = !ref_ack_i[r] && !sys_ack_i[r];
             if (own[r]) begin
               rule(!ref_hold_i[r] && !sys_hold_i[r] && !upd_open_i, r, $sformatf(
@@ -235,9 +262,10 @@ module pwr_checker
             end
             // Scrub reads leave the idle count running
             if (own[r] && cmd == CmdPde) begin
-              rule(cycle_i >= last_normal[r] + longint'(cfg_i.pwr.pd_idle) + 4, r,
+              rule(cycle_i >= last_normal[r] + idle_least[r] + 4, r,
                    "PDE less than PD_IDLE + 4 cycles after a normal command");
               if (cycle_i < last_scrub[r] + longint'(cfg_i.pwr.pd_idle) + 4) pde_scrub_count_o++;
+              if (nck < last_ref[r] + longint'(t.rfc)) pde_rfc_count_o++;
             end
             if (cmd == CmdPde) begin
               cke[r]      = CkeDown;
@@ -280,6 +308,9 @@ module pwr_checker
             rule(cke[r] == CkeUp, r, $sformatf("%s with CKE low", cmd.name()));
             rule(nck >= last_pdx[r] + longint'(t.xp), r, $sformatf("%s before tXP", cmd.name()));
             rule(nck >= last_srx[r] + longint'(t.xs), r, $sformatf("%s before tXS", cmd.name()));
+            rule(nck >= last_ref[r] + longint'(t.rfc), r, $sformatf("%s before tRFC", cmd.name()));
+            rule(nck >= last_zqcs[r] + longint'(t.zqcs), r, $sformatf("%s before tZQCS", cmd.name()
+                 ));
             if (cmd inside {CmdRef, CmdZqcs, CmdZqcl, CmdMrs}) begin
               rule(open_q[r] == '0, r, $sformatf("%s with a bank open", cmd.name()));
             end
@@ -290,7 +321,10 @@ module pwr_checker
           CmdAct:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b1;
           CmdPre:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b0;
           CmdPrea: open_q[r] = '0;
+          CmdZqcs: last_zqcs[r] = nck;
           CmdRef: begin
+            last_ref[r]    = nck;
+            last_ref_at[r] = cycle_i;
             if (owed[r] && slot_ref) slot_owed[r] = 1'b1;
             owed[r] = 1'b0;
             if (pa_issue_i.src == SrcMaint && !ref_ack_i[r] && !sys_ack_i[r]) begin

@@ -12,6 +12,8 @@ module pwr_ref_stub
     input  logic                      update_en_i,
     input  logic       [NumRanks-1:0] rank_hard_i,
     input  int                        gap_i,
+    input  logic                      direct_i,
+    input  int                        direct_rank_i,
     output maint_req_t [NumRanks-1:0] maint_o,
     output logic       [NumRanks-1:0] hold_o,
     output logic       [NumRanks-1:0] hold_next_o,
@@ -19,6 +21,7 @@ module pwr_ref_stub
     output logic                      upd_self_o,
     output logic       [NumRanks-1:0] scrub_o,
     input  logic       [NumRanks-1:0] ack_i,
+    output logic                      idle_o,
     output int                        slots_o,
     output int                        updates_o,
     output int                        cut_o
@@ -46,6 +49,7 @@ module pwr_ref_stub
   logic        [NumRanks-1:0] arm_mask;
   bit                         scrub_pick;
   int                         scrub_left;
+  int                         scrub_len;
 
   // Requests stay up until their ack. A rank slot may run out first, and
   // then its request is withdrawn, as the refresh unit does at a slot end.
@@ -64,6 +68,7 @@ module pwr_ref_stub
       arm_mask   = '0;
       scrub_pick = 1'b0;
       scrub_left = 0;
+      scrub_len  = 0;
       seq.delete();
       maint_o     <= '0;
       hold_o      <= '0;
@@ -71,6 +76,7 @@ module pwr_ref_stub
       upd_open_o  <= 1'b0;
       upd_self_o  <= 1'b0;
       scrub_o     <= '0;
+      idle_o      <= 1'b1;
       slots_o   = 0;
       updates_o = 0;
       cut_o     = 0;
@@ -80,8 +86,25 @@ module pwr_ref_stub
       mask  = mask & ~acked;
 
       unique case (state)
+        // A directed slot has a long scrub phase, no ZQCS and no cut, so its
+        // REF follows the last scrub reads closely
         StubIdle: begin
-          if (enable_i && $urandom_range(0, gap_i) == 0) begin
+          if (direct_i) begin
+            rank = direct_rank_i;
+            hard = rank_hard_i[rank];
+            seq.delete();
+            seq.push_back(CmdPrea);
+            seq.push_back(CmdRef);
+            deadline       = 2000;
+            tail           = hard ? $urandom_range(0, 30) : 0;
+            scrub_pick     = 1'b1;
+            scrub_len      = 60;
+            arm_mask       = '0;
+            arm_mask[rank] = 1'b1;
+            armed          = StubRank;
+            state          = StubArm;
+            slots_o++;
+          end else if (enable_i && $urandom_range(0, gap_i) == 0) begin
             rank = $urandom_range(0, NumRanks - 1);
             hard = rank_hard_i[rank];
             seq.delete();
@@ -92,6 +115,7 @@ module pwr_ref_stub
                 $urandom_range(400, 900);
             tail = hard ? $urandom_range(0, 30) : 0;
             scrub_pick = ($urandom_range(0, 1) == 0);
+            scrub_len = $urandom_range(1, 60);
             arm_mask = '0;
             arm_mask[rank] = 1'b1;
             armed = StubRank;
@@ -119,7 +143,7 @@ module pwr_ref_stub
         StubRank: begin
           deadline--;
           if (acked != '0 && seq.pop_front() == CmdPrea && scrub_pick) begin
-            scrub_left = $urandom_range(1, 60);
+            scrub_left = scrub_len;
           end
           if (deadline <= 0 && seq.size() != 0) begin
             mask       = '0;
@@ -181,6 +205,7 @@ module pwr_ref_stub
         endcase
       end
       upd_open_o <= (state == StubUpdate);
+      idle_o     <= (state == StubIdle);
       upd_self_o <= (state == StubUpdate) && self_step && (upd_cmd == CmdNop);
     end
   end

@@ -92,6 +92,9 @@ module tb_pwr;
   logic ref_on;
   logic update_on;
   int   ref_gap;
+  logic direct;
+  int   direct_rank;
+  logic ref_idle;
   int ref_slots, ref_updates, ref_cuts;
   logic                sys_start;
   logic [NumRanks-1:0] sys_mask;
@@ -113,22 +116,25 @@ module tb_pwr;
   );
 
   pwr_ref_stub u_ref (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .enable_i   (ref_on && ready),
-    .update_en_i(update_on),
-    .rank_hard_i(cfg.rank_hard),
-    .gap_i      (ref_gap),
-    .maint_o    (ref_maint),
-    .hold_o     (ref_hold),
-    .hold_next_o(ref_hold_next),
-    .upd_open_o (upd_open),
-    .upd_self_o (upd_self),
-    .scrub_o    (scrub),
-    .ack_i      (ref_ack),
-    .slots_o    (ref_slots),
-    .updates_o  (ref_updates),
-    .cut_o      (ref_cuts)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .enable_i     (ref_on && ready),
+    .update_en_i  (update_on),
+    .rank_hard_i  (cfg.rank_hard),
+    .gap_i        (ref_gap),
+    .direct_i     (direct),
+    .direct_rank_i(direct_rank),
+    .maint_o      (ref_maint),
+    .hold_o       (ref_hold),
+    .hold_next_o  (ref_hold_next),
+    .upd_open_o   (upd_open),
+    .upd_self_o   (upd_self),
+    .scrub_o      (scrub),
+    .ack_i        (ref_ack),
+    .idle_o       (ref_idle),
+    .slots_o      (ref_slots),
+    .updates_o    (ref_updates),
+    .cut_o        (ref_cuts)
   );
 
   pwr_sys_stub u_sys (
@@ -260,7 +266,7 @@ module tb_pwr;
   // Checker
   // ===========================================================================
   int pde_count, sre_count, lp_count, drop_count, exit_max, exit_lp_max;
-  int own_ref_count, slot_sre_count, pde_scrub_count;
+  int own_ref_count, slot_sre_count, pde_scrub_count, pde_rfc_count;
   longint low_cycles [NumRanks];
   longint self_cycles[NumRanks];
 
@@ -299,6 +305,7 @@ module tb_pwr;
     .own_ref_count_o  (own_ref_count),
     .slot_sre_count_o (slot_sre_count),
     .pde_scrub_count_o(pde_scrub_count),
+    .pde_rfc_count_o  (pde_rfc_count),
     .low_cycles_o     (low_cycles),
     .self_cycles_o    (self_cycles)
   );
@@ -332,12 +339,15 @@ module tb_pwr;
   endfunction
 
   // A commit as the register file runs it: ports drained, PREA to every hard
-  // rank and sometimes to a soft one, then the new values
+  // rank and sometimes to a soft one, then the new values. Settings that the
+  // clocked blocks read change by nonblocking assignment, and waits start at
+  // a falling edge, to keep them out of a race with those blocks.
   task automatic commit(input pwr_cfg_t next, input logic [NumRanks-1:0] next_hard);
     logic [NumRanks-1:0] mask;
     bit                  was_on;
-    was_on     = traffic_on;
-    traffic_on = 1'b0;
+    was_on = traffic_on;
+    traffic_on <= 1'b0;
+    @(negedge clk);
     wait (pending == '0);
     mask = cfg.rank_hard;
     if ($urandom_range(0, 1) == 0) mask[$urandom_range(0, NumRanks-1)] = 1'b1;
@@ -354,18 +364,63 @@ module tb_pwr;
     @(posedge clk);
     cfg.pwr       <= next;
     cfg.rank_hard <= next_hard;
-    traffic_on = was_on;
+    traffic_on    <= was_on;
   endtask
 
   task automatic run(input int cycles);
     repeat (cycles) @(posedge clk);
   endtask
 
-  function automatic void set_gaps(input int hard_gap, input int soft_gap);
+  task automatic set_gaps(input int hard_gap, input int soft_gap);
     for (int r = 0; r < NumRanks; r++) begin
-      work_gap[r] = cfg.rank_hard[r] ? hard_gap : soft_gap;
+      work_gap[r] <= cfg.rank_hard[r] ? hard_gap : soft_gap;
     end
-  endfunction
+  endtask
+
+  // One refresh slot with a scrub phase on an idle rank whose PD_IDLE has
+  // long passed. Its PDE follows the slot's REF inside tRFC and within
+  // PD_IDLE cycles of the last scrub read, which shows that scrub reads do
+  // not restart the idle count.
+  task automatic scrub_entry();
+    pwr_cfg_t next;
+    int       rank;
+    int       scrub_before;
+    int       rfc_before;
+
+    next         = random_pwr();
+    next.pd_en   = '1;
+    next.sr_en   = '0;
+    next.sr_req  = '0;
+    next.pd_idle = 16'($urandom_range(60, 120));
+    commit(next, cfg.rank_hard);
+    traffic_on <= 1'b0;
+    ref_on     <= 1'b0;
+    update_on  <= 1'b0;
+    @(negedge clk);
+    wait (pending == '0 && ref_idle);
+    run(400);
+
+    rank         = $urandom_range(0, NumRanks - 1);
+    scrub_before = pde_scrub_count;
+    rfc_before   = pde_rfc_count;
+    @(negedge clk);
+    direct      <= 1'b1;
+    direct_rank <= rank;
+    wait (ref_hold[rank]);
+    direct <= 1'b0;
+    wait (!ref_hold[rank]);
+    run(200);
+    if (pde_scrub_count == scrub_before) begin
+      fail($sformatf("rank %0d: no PDE within PD_IDLE cycles of a scrub read", rank));
+    end
+    if (pde_rfc_count == rfc_before) begin
+      fail($sformatf("rank %0d: no PDE inside tRFC of its REF", rank));
+    end
+
+    ref_on     <= 1'b1;
+    update_on  <= 1'b1;
+    traffic_on <= 1'b1;
+  endtask
 
   // ===========================================================================
   // Test
@@ -392,6 +447,8 @@ module tb_pwr;
     ref_on        = 1'b0;
     update_on     = 1'b1;
     ref_gap       = $urandom_range(300, 900);
+    direct        = 1'b0;
+    direct_rank   = 0;
     traffic_on    = 1'b0;
     wake_max      = $urandom_range(0, 8);
     sys_start     = 1'b0;
@@ -413,11 +470,11 @@ module tb_pwr;
     @(posedge clk);
     wait (!sys_busy);
     @(posedge clk);
-    ready <= 1'b1;
+    ready      <= 1'b1;
 
     // Random traffic, refresh, update slots and commits
-    ref_on     = 1'b1;
-    traffic_on = 1'b1;
+    ref_on     <= 1'b1;
+    traffic_on <= 1'b1;
     // The last rounds run with refresh slots, which then supply the REF
     // owed before a self-refresh entry
     for (int k = 0; k < 5; k++) begin
@@ -426,6 +483,9 @@ module tb_pwr;
       run($urandom_range(8000, 16000));
       commit(random_pwr(), ($urandom_range(0, 2) == 0) ? NumRanks'($urandom) : cfg.rank_hard);
     end
+
+    // Scrub reads just before a power-down entry
+    scrub_entry();
 
     // No work: every rank goes down, soft ranks into self-refresh, and the
     // low-power handshake runs between refresh slots
@@ -437,8 +497,8 @@ module tb_pwr;
     quiet.lp_en   = 1'b1;
     soft_ranks    = ~cfg.rank_hard;
     commit(quiet, cfg.rank_hard);
-    traffic_on = 1'b0;
-    lp_before  = lp_count;
+    traffic_on <= 1'b0;
+    lp_before = lp_count;
     foreach (self_before[r]) self_before[r] = self_cycles[r];
     run(20000);
     if (lp_count == lp_before) fail("no low-power handshake with every rank idle");
@@ -453,7 +513,7 @@ module tb_pwr;
     quiet.pd_idle = 16'd0;
     quiet.sr_idle = 20'd4096;
     commit(quiet, cfg.rank_hard);
-    traffic_on = 1'b1;
+    traffic_on <= 1'b1;
     set_gaps(0, 180);
     foreach (low_before[r]) low_before[r] = low_cycles[r];
     foreach (busy_cycles[r]) busy_cycles[r] = 0;
@@ -468,13 +528,15 @@ module tb_pwr;
     end
 
     // Wind down
-    traffic_on = 1'b0;
+    traffic_on <= 1'b0;
+    @(negedge clk);
     wait (pending == '0);
     run(3000);
 
     if (pde_count == 0) fail("no power-down entry in the whole run");
     if (scrub_cycles == 0) fail("no scrub phase in the whole run");
     if (pde_scrub_count == 0) fail("no power-down entry within PD_IDLE cycles of a scrub read");
+    if (pde_rfc_count == 0) fail("no power-down entry inside tRFC of a REF");
     if (SelfRefresh && xsdll_seen == 0) fail("no self-refresh exit to time tXSDLL from");
     if (SelfRefresh && soft_ranks != '0 && slot_sre_count == 0) begin
       fail("no self-refresh entry after a REF of a refresh slot");
@@ -494,8 +556,9 @@ module tb_pwr;
              exit_lp_max);
     $display("tb_pwr: %0d REF of the unit itself, %0d entries after a slot REF", own_ref_count,
              slot_sre_count);
-    $display("tb_pwr: %0d power-down entries within PD_IDLE cycles of a scrub read",
-             pde_scrub_count);
+    $display(
+        "tb_pwr: %0d power-down entries within PD_IDLE cycles of a scrub read, %0d inside tRFC",
+        pde_scrub_count, pde_rfc_count);
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end
