@@ -2451,7 +2451,9 @@ scrub commands are not normal commands and do not restart the idle count of
 PD_IDLE or SR_IDLE. A PDE is decided no earlier than PD_IDLE + 4 cycles after
 the last normal command of the rank, and never while a refresh or update
 slot, the init player or a commit holds the rank or has a command for it,
-the first cycle of such a hold included.
+the first cycle of such a hold included. When a commit changes PD_IDLE after
+that command, the smallest value in force since the command applies, because
+an entry that has become due is not withdrawn.
 The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
 tCKE after a PDX.
 
