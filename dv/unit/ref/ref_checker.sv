@@ -683,7 +683,8 @@ module ref_checker
         withdrawals);
     $display("tb_ref: scrub phases %0d, update slots opened in DFI low power %0d", scrubs,
              lp_delayed);
-    $display("tb_ref: slots of busy soft ranks without scrub lines %0d", scrub_busy_skips);
+    $display("tb_ref: slots of busy soft ranks without scrub lines %0d, skipped for tXSDLL %0d",
+             scrub_busy_skips, scrub_skips);
   endfunction
 
 endmodule

@@ -213,10 +213,12 @@ module tb_ref;
   // ===========================================================================
   // tXSDLL runs now and then on a random hard rank, as after a PHY master
   // in self-refresh, and on a soft rank for its full length after it leaves
-  // self-refresh. While ref_drop_on is set some acknowledges stand for a
-  // request that was completed without a command, as for a rank in its own
-  // self-refresh.
+  // self-refresh. A hard rank in xsdll_direct starts it as its slot is
+  // announced and keeps it for the whole slot. While ref_drop_on is set some
+  // acknowledges stand for a request that was completed without a command,
+  // as for a rank in its own self-refresh.
   int                  xsdll_left     [NumRanks];
+  logic [NumRanks-1:0] xsdll_direct;
   logic [NumRanks-1:0] self_refresh_q;
   bit                  ref_drop_on;
   int                  ref_drops;
@@ -230,7 +232,9 @@ module tb_ref;
       foreach (xsdll_left[r]) xsdll_left[r] = 0;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (xsdll_left[r] > 0) xsdll_left[r]--;
+        if (xsdll_direct[r] && cfg.rank_hard[r] && hold_next[r])
+          xsdll_left[r] = imax(xsdll_left[r], slot_cycles(cfg, r) + 2);
+        else if (xsdll_left[r] > 0) xsdll_left[r]--;
         else if (cfg.rank_hard[r] && $urandom_range(window_cycles(cfg)) == 0)
           xsdll_left[r] = $urandom_range(20, 300);
         else if (!cfg.rank_hard[r] && self_refresh_q[r] && !self_refresh[r])
@@ -315,6 +319,7 @@ module tb_ref;
   int unsigned seed;
   int          frame;
   bit          sre_refused;
+  int          skips_before;
 
   task automatic run_frames(input int frames);
     repeat (frames * frame) @(posedge clk);
@@ -386,6 +391,7 @@ module tb_ref;
     busy_mode    = BusyNone;
     sre_refused  = 1'b0;
     ref_drop_on  = 1'b0;
+    xsdll_direct = '0;
     late_pct     = 40;
     update_on    = 1'b1;
     master_on    = 1'b1;
@@ -471,6 +477,23 @@ module tb_ref;
     end
     cke_low = '0;
     run_frames(2);
+
+    // A hard rank whose DLL still locks when its PREA is decided skips the
+    // scrub phase. Soft ranks take no slot then, so with every rank soft one
+    // becomes hard. The roles change in an update slot, when no refresh slot
+    // is open or announced.
+    if (scrub_on(cfg)) begin
+      if (cfg.rank_hard == '0) begin
+        wait (slot[NumRanks]);
+        @(negedge clk);
+        cfg.rank_hard[$urandom_range(NumRanks-1)] = 1'b1;
+      end
+      skips_before = u_check.scrub_skips;
+      xsdll_direct <= cfg.rank_hard;
+      run_frames(2);
+      xsdll_direct <= '0;
+      if (u_check.scrub_skips == skips_before) fail("directed tXSDLL skipped no scrub phase");
+    end
 
     // Drain the PHY and finish
     update_on = 1'b0;
