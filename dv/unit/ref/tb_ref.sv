@@ -173,8 +173,10 @@ module tb_ref;
   // ===========================================================================
   // Patrol scrubber
   // ===========================================================================
-  // Lines of random length, each at most T_line. A new line starts only
-  // while the stop level is low and the programmed count is not reached.
+  // Lines of random length, each at most T_line. A line, the first one
+  // included, starts only while the stop level is low and the programmed
+  // count is not reached. A phase that starts with the stop up, after a PREA
+  // held by a rank that did not answer, is busy for one cycle with no line.
   int scrub_left    [NumRanks];
   int scrub_lines   [NumRanks];
   int scrub_windows;
@@ -191,8 +193,8 @@ module tb_ref;
       for (int r = 0; r < NumRanks; r++) begin
         if (scrub_start[r]) begin
           scrub_busy[r] <= 1'b1;
-          scrub_lines[r] = 1;
-          scrub_left[r]  = $urandom_range(4, imax(4, line_nck(cfg) / 4));
+          scrub_lines[r] = scrub_stop[r] ? 0 : 1;
+          scrub_left[r]  = scrub_stop[r] ? 0 : $urandom_range(4, imax(4, line_nck(cfg) / 4));
           scrub_windows++;
         end else if (scrub_busy[r]) begin
           if (scrub_left[r] > 0) begin
@@ -410,24 +412,24 @@ module tb_ref;
              cfg.timing.rfc, cfg.timing.zqcs, cfg.timing.xs);
 
     repeat (5) @(posedge clk);
-    rst_n       = 1'b1;
+    rst_n = 1'b1;
 
     // Random busy inputs and PHY requests, with some acknowledges that
     // place no REF
-    busy_mode   = BusyRandom;
-    ref_drop_on = 1'b1;
+    busy_mode   <= BusyRandom;
+    ref_drop_on <= 1'b1;
     run_frames(8);
-    ref_drop_on = 1'b0;
+    ref_drop_on <= 1'b0;
 
     // Every soft rank busy: refreshes postponed up to eight
-    busy_mode   = BusyAll;
-    late_pct    = 70;
+    busy_mode   <= BusyAll;
+    late_pct    <= 70;
     run_frames(20);
     check_owed("busy", 7, 8);
 
     // Every soft rank idle: refreshes pulled in up to eight
-    busy_mode = BusyNone;
-    late_pct  = 40;
+    busy_mode <= BusyNone;
+    late_pct  <= 40;
     run_frames(26);
     check_owed("idle", -8, -8);
 
@@ -440,42 +442,42 @@ module tb_ref;
         waited++;
       end
       if (waited < 16 * frame) begin
-        down[$urandom_range(NumRanks-1)] = 1'b1;
+        down[$urandom_range(NumRanks-1)] <= 1'b1;
         run_frames(2);
-        down        = '0;
+        down <= '0;
         sre_refused = 1'b1;
       end
     end
 
     // Ranks that stop answering at random times, as with CKE low. Slots must
     // still end on time, and a PHY master waits until every rank answers.
-    busy_mode = BusyRandom;
+    busy_mode <= BusyRandom;
     for (int k = 0; k < 6; k++) begin
       repeat ($urandom_range(frame / 2, frame)) @(posedge clk);
-      down                             = '0;
-      down[$urandom_range(NumRanks-1)] = 1'b1;
-      if ($urandom_range(1) != 0) down[$urandom_range(NumRanks-1)] = 1'b1;
+      down                             <= '0;
+      down[$urandom_range(NumRanks-1)] <= 1'b1;
+      if ($urandom_range(1) != 0) down[$urandom_range(NumRanks-1)] <= 1'b1;
     end
-    down = '0;
+    down <= '0;
     run_frames(6);
 
     // Soft ranks in self-refresh: their credit stands still and they take
     // no slot. The settings change only between frames of the checker.
-    busy_mode = BusyNone;
+    busy_mode <= BusyNone;
     for (int k = 0; k < 4; k++) begin
-      self_refresh = NumRanks'($urandom) & ~cfg.rank_hard;
+      self_refresh <= NumRanks'($urandom) & ~cfg.rank_hard;
       run_frames(3);
     end
-    self_refresh = '0;
+    self_refresh <= '0;
     run_frames(2);
 
     // A rank whose CKE init never raised takes no refresh
     for (int k = 0; k < 2; k++) begin
-      cke_low                             = '0;
-      cke_low[$urandom_range(NumRanks-1)] = 1'b1;
+      cke_low                             <= '0;
+      cke_low[$urandom_range(NumRanks-1)] <= 1'b1;
       run_frames(3);
     end
-    cke_low = '0;
+    cke_low <= '0;
     run_frames(2);
 
     // A hard rank whose DLL still locks when its PREA is decided skips the
@@ -496,8 +498,8 @@ module tb_ref;
     end
 
     // Drain the PHY and finish
-    update_on = 1'b0;
-    master_on = 1'b0;
+    update_on <= 1'b0;
+    master_on <= 1'b0;
     wait_phy_idle();
     run_frames(2);
 
