@@ -328,7 +328,7 @@ module tb_pwr;
       p.sr_en[r]  = ($urandom_range(0, 1) == 0);
       p.sr_req[r] = ($urandom_range(0, 7) == 0);
     end
-    // Some idle times outlast a scrub phase, its REF and tRFC, so that an
+    // Some idle times outlast a scrub phase and its REF, so that an
     // entry can show that scrub reads did not restart the count
     p.pd_idle = 16'(($urandom_range(0, 3) == 0) ? 0 : ($urandom_range(0, 3) == 0) ?
                     $urandom_range(200, 400) : $urandom_range(1, 60));
