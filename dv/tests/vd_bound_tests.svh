@@ -184,6 +184,7 @@ endfunction
 // trial holds the first read after reset, which learns the read latency.
 
 task automatic chain_traffic(int unsigned port, bit write_first, bit close = 1'b0);
+  /*verilator no_inline_task*/
   while (!traffic_stop) backlog(port, 16, write_first, close, 0);
 endtask
 
@@ -202,6 +203,7 @@ endtask
 // each read of the rank can wait for tWTR_L behind a write of the other
 // requestor, which activeness does not count (section 11.2)
 task automatic split_chain(int unsigned port);
+  /*verilator no_inline_task*/
   busy_ports++;
   while (!traffic_stop) begin
     for (int unsigned i = 0; i < 16 && !traffic_stop; i++) begin
@@ -237,6 +239,7 @@ endtask
 
 // The line before the request and the request of one trial
 task automatic request_pair(int unsigned port, bound_class_e kind, int unsigned trial);
+  /*verilator no_inline_task*/
   int unsigned slot;
   int unsigned row;
   int unsigned col;
