@@ -164,15 +164,19 @@ clean:
 # -----------------------------------------------------------------------------
 # Ordering models, outside CI
 # -----------------------------------------------------------------------------
-MODELS = vd_order_msgs vd_order_pool
+MODELS        = vd_order_msgs vd_order_pool
+MODEL_THREADS ?= 2
 
+# rumur fixes the verifier's thread count when it writes the C, and by
+# default takes every hardware thread of the machine that generates it. The
+# count is pinned so the run time does not depend on the machine.
 model:
 	@command -v rumur >/dev/null || { echo "rumur not installed (Debian package rumur)"; exit 1; }
 	@mkdir -p $(OUT)/model
 	@for m in $(MODELS); do \
-	  rumur --deadlock-detection stuck model/$$m.m -o $(OUT)/model/$$m.c || exit 1; \
+	  rumur --deadlock-detection stuck --threads $(MODEL_THREADS) model/$$m.m -o $(OUT)/model/$$m.c || exit 1; \
 	  cc -O2 -mcx16 -o $(OUT)/model/$$m $(OUT)/model/$$m.c -lpthread || exit 1; \
 	  timeout 300 $(OUT)/model/$$m > $(OUT)/model/$$m.log 2>&1; \
 	  grep -q 'No error found' $(OUT)/model/$$m.log || { echo "$$m: FAILED, see $(OUT)/model/$$m.log"; exit 1; }; \
-	  echo "$$m: $$(grep 'states,' $(OUT)/model/$$m.log | sed 's/^[[:space:]]*//')"; \
+	  echo "$$m: $$(grep 'states,' $(OUT)/model/$$m.log | sed 's/^[[:space:]]*//') ($(MODEL_THREADS) threads)"; \
 	done
