@@ -176,6 +176,8 @@ module tb_dp;
     PlantUe
   } plant_e;
 
+  typedef plant_e plant_q[$];
+
   typedef struct {
     cas_t cas;
     int   ret;
@@ -622,10 +624,14 @@ module tb_dp;
 
   // The walk covers 2^(17 - SCRUB_ROWS) rows, and a position beyond them
   // folds back
-  function automatic walk_t walk_at(rank_t rank, int ahead);
+  function automatic walk_t walk_from(walk_t from, int ahead);
     logic [WalkWidth-1:0] mask;
     mask = {WalkWidth{1'b1}} >> cfg.refresh.scrub_rows;
-    return walk_t'((WalkWidth'(sb_walk[rank] & mask) + WalkWidth'(ahead)) & mask);
+    return walk_t'((WalkWidth'(from & mask) + WalkWidth'(ahead)) & mask);
+  endfunction
+
+  function automatic walk_t walk_at(rank_t rank, int ahead);
+    return walk_from(sb_walk[rank], ahead);
   endfunction
 
   function automatic int larger(int a, int b);
@@ -1254,6 +1260,95 @@ module tb_dp;
     end
   end
 
+  task automatic preset_walk(rank_t rank, walk_t value);
+    walk_set_rank  = rank;
+    walk_set_value = value;
+    walk_set_req   = 1'b1;
+    @(posedge clk);
+    @(negedge clk);
+  endtask
+
+  // ===========================================================================
+  // Directed scrub slots
+  // ===========================================================================
+  // One slot of the rank without port traffic, one line per planted kind
+  task automatic request_slot(rank_t rank, plant_q plants, bit hold = 1'b0);
+    knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
+    sb_plant     = plants;
+    sb_req_rank  = rank;
+    sb_req_count = plants.size();
+    sb_req_hold  = hold;
+    sb_req       = 1'b1;
+  endtask
+
+  // Runs a slot from the rank's walk and checks it. Every line is read, a
+  // correctable line is rewritten clean, and an uncorrectable one is left as
+  // it was.
+  task automatic scrub_case(string name, rank_t rank, plant_q plants, walk_t walk_exp);
+    walk_t       first;
+    int unsigned lines;
+    int unsigned correctable;
+    int unsigned uncorrectable;
+    int unsigned rewrites;
+    int unsigned corrected;
+    int unsigned failed;
+    int unsigned want_ce;
+    int unsigned want_ue;
+
+    first         = walk_at(rank, 0);
+    lines         = n_scrub_lines;
+    correctable   = n_scrub_ce;
+    uncorrectable = n_scrub_ue;
+    rewrites      = n_scrub_rewrite;
+    corrected     = n_corrected;
+    failed        = n_failed;
+    want_ce       = 0;
+    want_ue       = 0;
+    foreach (plants[i]) begin
+      want_ce += (plants[i] == PlantCe);
+      want_ue += (plants[i] == PlantUe);
+    end
+
+    request_slot(rank, plants);
+    wait_quiet();
+
+    // Counters of the slot
+    if (n_scrub_lines - lines != plants.size() || n_scrub_ce - correctable != want_ce
+        || n_scrub_ue - uncorrectable != want_ue || n_scrub_rewrite - rewrites != want_ce
+        || n_corrected - corrected != want_ce || n_failed - failed != want_ue) begin
+      fail($sformatf(
+           "%s: %0d lines, %0d CE, %0d UE, %0d rewrites",
+           name,
+           n_scrub_lines - lines,
+           n_scrub_ce - correctable,
+           n_scrub_ue - uncorrectable,
+           n_scrub_rewrite - rewrites
+           ));
+    end
+
+    // Lines left in memory
+    foreach (plants[i]) begin
+      walk_t   pos;
+      cas_t    cas;
+      result_t r;
+      pos      = walk_from(first, i);
+      cas.rank = rank;
+      cas.bg   = pos.bg;
+      cas.ba   = pos.ba;
+      cas.row  = pos.row;
+      cas.col  = pos.col;
+      r        = ref_decode(cas, mem[cas_key(cas)]);
+      if (r.log_ue != (plants[i] == PlantUe) || (r.log && !r.log_ue)) begin
+        fail($sformatf(
+             "%s: line %0d left with error %0b, uncorrectable %0b", name, i, r.log, r.log_ue));
+      end
+    end
+
+    if (sb_walk[rank] != walk_exp) begin
+      fail($sformatf("%s: walk at %h, expected %h", name, sb_walk[rank], walk_exp));
+    end
+  endtask
+
   // ===========================================================================
   // Data register loads
   // ===========================================================================
@@ -1407,95 +1502,24 @@ module tb_dp;
     // Directed scrub of four lines with a planted correctable error, an
     // uncorrectable one, a clean line and another correctable one
     if (ScrubEnable) begin
-      walk_t first;
-      first = sb_walk[2];
-      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
-      sb_plant     = '{PlantCe, PlantUe, PlantNone, PlantCe};
-      sb_req_rank  = 2;
-      sb_req_count = 4;
-      sb_req       = 1'b1;
-      wait_quiet();
-      if (n_scrub_lines != 4 || n_scrub_ce != 2 || n_scrub_ue != 1 || n_scrub_rewrite != 2
-          || n_corrected != 2 || n_failed != 1) begin
-        fail($sformatf(
-             "directed scrub: %0d lines, %0d CE, %0d UE, %0d rewrites",
-             n_scrub_lines,
-             n_scrub_ce,
-             n_scrub_ue,
-             n_scrub_rewrite
-             ));
-      end
-      for (int i = 0; i < 4; i++) begin
-        walk_t   pos;
-        cas_t    cas;
-        result_t r;
-        pos      = walk_t'(WalkWidth'(int'(first) + i));
-        cas.rank = 2;
-        cas.bg   = pos.bg;
-        cas.ba   = pos.ba;
-        cas.row  = pos.row;
-        cas.col  = pos.col;
-        r        = ref_decode(cas, mem[cas_key(cas)]);
-        if (r.log_ue != (i == 1) || (r.log && !r.log_ue)) begin
-          fail($sformatf(
-               "directed scrub: line %0d left with error %0b, uncorrectable %0b", i, r.log, r.log_ue
-               ));
-        end
-      end
-      if (sb_walk[2] != walk_t'(WalkWidth'(int'(first) + 4))) begin
-        fail("directed scrub: walk did not advance by four lines");
-      end
+      scrub_case("directed scrub", 2, '{PlantCe, PlantUe, PlantNone, PlantCe},
+                 walk_t'(WalkWidth'(int'(sb_walk[2]) + 4)));
     end
 
     // Directed scrub across the end of rank 3, which wraps to line 0
     if (ScrubEnable) begin
-      walk_t last;
-      last           = walk_t'('1);
-      walk_set_rank  = 3;
-      walk_set_value = walk_t'(WalkWidth'(int'(last) - 1));
-      walk_set_req   = 1'b1;
-      @(posedge clk);
-      @(negedge clk);
-      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
-      sb_plant     = '{PlantNone, PlantCe, PlantNone};
-      sb_req_rank  = 3;
-      sb_req_count = 3;
-      sb_req       = 1'b1;
-      wait_quiet();
-      if (sb_walk[3] != walk_t'(1) || n_scrub_rewrite != 3) begin
-        fail($sformatf("wrap scrub: walk at %h, %0d rewrites", sb_walk[3], n_scrub_rewrite));
-      end
+      preset_walk(3, walk_t'({WalkWidth{1'b1}} - WalkWidth'(1)));
+      scrub_case("wrap scrub", 3, '{PlantNone, PlantCe, PlantNone}, walk_t'(1));
     end
 
     // A device of 2^14 rows: the walk wraps from its last line to line 0,
     // and a position left beyond it folds back
     if (ScrubEnable) begin
       cfg.refresh.scrub_rows = 2'd3;
-      walk_set_rank          = 3;
-      walk_set_value         = walk_t'((WalkWidth'(1) << (WalkWidth - 3)) - WalkWidth'(2));
-      walk_set_req           = 1'b1;
-      @(posedge clk);
-      @(negedge clk);
-      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
-      sb_plant     = '{PlantNone, PlantCe, PlantCe};
-      sb_req_rank  = 3;
-      sb_req_count = 3;
-      sb_req       = 1'b1;
-      wait_quiet();
-      if (sb_walk[3] != walk_t'(1) || n_scrub_rewrite != 5) begin
-        fail($sformatf("small device: walk at %h, %0d rewrites", sb_walk[3], n_scrub_rewrite));
-      end
-      walk_set_value = walk_t'((WalkWidth'(1) << (WalkWidth - 2)) + WalkWidth'(5));
-      walk_set_req   = 1'b1;
-      @(posedge clk);
-      @(negedge clk);
-      sb_plant     = '{PlantCe};
-      sb_req_count = 1;
-      sb_req       = 1'b1;
-      wait_quiet();
-      if (walk_at(3, 0) != walk_t'(6) || n_scrub_rewrite != 6) begin
-        fail($sformatf("fold back: walk at %h, %0d rewrites", sb_walk[3], n_scrub_rewrite));
-      end
+      preset_walk(3, walk_t'((WalkWidth'(1) << (WalkWidth - 3)) - WalkWidth'(2)));
+      scrub_case("small device", 3, '{PlantNone, PlantCe, PlantCe}, walk_t'(1));
+      preset_walk(3, walk_t'((WalkWidth'(1) << (WalkWidth - 2)) + WalkWidth'(5)));
+      scrub_case("fold back", 3, '{PlantCe}, walk_t'(6));
       cfg.refresh.scrub_rows = 2'd0;
     end
 
@@ -1534,15 +1558,10 @@ module tb_dp;
           row: first.row,
           col: first.col
       };
-      knobs(0, 0, 0, 0, 0, 4, 12, 0, 0, 0);
-      sb_plant     = '{PlantCe, PlantNone};
-      sb_req_rank  = 2;
-      sb_req_count = 2;
-      sb_req_hold  = 1'b1;
-      sb_req       = 1'b1;
+      request_slot(2, '{PlantCe, PlantNone}, 1'b1);
 
       // Stop a few cycles after the read is first offered
-      waited       = 0;
+      waited = 0;
       while (!(scrub_cas.valid === 1'b1 && scrub_cas.cmd == CmdRd) && waited < 100) begin
         @(negedge clk);
         waited++;
@@ -1566,10 +1585,7 @@ module tb_dp;
              ));
       end
 
-      sb_plant     = '{PlantNone};
-      sb_req_count = 1;
-      sb_req_hold  = 1'b0;
-      sb_req       = 1'b1;
+      request_slot(2, '{PlantNone});
       wait_quiet();
 
       r = ref_decode(held, mem[cas_key(held)]);
