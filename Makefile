@@ -49,7 +49,7 @@ help:
 	@echo "make lint | elab | test [TEST=name SEED=n BUILD=full|min PORTS=8|4] | bound [TIMING=.. MAP=..]"
 	@echo "  bound also takes REF_EN ZQ_EN UPD_SLOT SCRUB_EN SCRUB_COUNT PD_EN PD_IDLE LP_EN"
 	@echo "  LP_WAKEUP_CYCLES PHYMSTR_SR WINDOW BUILD PORTS"
-	@echo "make vtest [TEST=name SEED=n BUILD=full|min] | coverage | formal | formal-deep | formal-wait"
+	@echo "make vtest [TEST=name SEED=n BUILD=full|min PORTS=8|4] | coverage | formal | formal-deep | formal-wait"
 	@echo "make synth | pnr | model | mutants"
 
 # -----------------------------------------------------------------------------

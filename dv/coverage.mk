@@ -4,14 +4,14 @@
 
 COV_LISTS    ?= dv/tests/regression.list dv/tests/soft.list dv/tests/scrub.list \
                 dv/tests/bound.list dv/tests/review.list dv/tests/cover.list \
-                dv/unit/regression.list
+                dv/tests/ports4.list dv/unit/regression.list
 COV_JOBS     ?= $(shell nproc)
 
 .PHONY: coverage coverage-cases vtest
 
-# Line, branch and cover point coverage over the regression lists of both
-# builds. Fails on a failed build or run, a unit or total under 90 %, or a
-# cover point not hit.
+# Line, branch and cover point coverage over the regression lists of every
+# build, the four-port ones included. Fails on a failed build or run, a build
+# without figures, a unit or total under 90 %, or a cover point not hit.
 coverage: coverage-cases
 	OUT=$(OUT) JOBS=$(COV_JOBS) bash dv/coverage.sh $(COV_LISTS)
 
@@ -27,4 +27,5 @@ coverage-cases:
 
 # One test in the same Verilator build, made on first use and reused
 vtest:
-	OUT=$(OUT) JOBS=$(COV_JOBS) bash dv/coverage.sh --test $(or $(TEST),smoke) $(SEED) $(BUILD)
+	OUT=$(OUT) JOBS=$(COV_JOBS) bash dv/coverage.sh --test $(or $(TEST),smoke) $(SEED) \
+	  $(BUILD)$(if $(PORTS_TAG),:$(PORTS))

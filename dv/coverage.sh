@@ -10,12 +10,13 @@
 # COV_CCACHE (0 to compile without ccache), COVERAGE (0 for builds without
 # coverage, in a folder of their own)
 #
-# List lines are "test seed build [xfail]", as for run_regression.sh. Each
-# bench is built once per build option and each line runs as its own process
-# of that binary. A failed build or run fails the whole, and its figures are
-# then marked incomplete. Known issues run too, but their data is not merged.
-# A run that fails in Verilator alone, or a known issue that passes there, is
-# taken as such only where the waiver file lists it.
+# List lines are "test seed build [xfail]", as for run_regression.sh, where
+# a build of full:4 or min:4 has four AXI ports. Each bench is built once per
+# build option and each line runs as its own process of that binary. A failed
+# build or run fails the whole, and its figures are then marked incomplete.
+# Known issues run too, but their data is not merged. A run that fails in
+# Verilator alone, or a known issue that passes there, is taken as such only
+# where the waiver file lists it.
 
 set -u -o pipefail
 
@@ -38,13 +39,36 @@ export TIMEFORMAT='%R %U %S'
 # =============================================================================
 # Bench of a list line
 # =============================================================================
+# Folder and file name tag of a build column: full, min, full_ports4 or
+# min_ports4
+tag_of() {
+  local build=$1
+  if [[ $build == *:* ]]; then
+    echo "${build%%:*}_ports${build#*:}"
+  else
+    echo "$build"
+  fi
+}
+
 bench_of() {
   local test=$1 build=$2
   if [[ $test == unit_* ]]; then
     echo "${test#unit_}_$build"
   else
-    echo "top_$build"
+    echo "top_$(tag_of "$build")"
   fi
+}
+
+# The unit benches have no AXI port count, so only top-level tests may name
+# a four-port build
+check_build() {
+  local test=$1 build=$2
+  case $build in
+    full | min) return 0 ;;
+    full:4 | min:4) [[ $test != unit_* ]] && return 0 ;;
+  esac
+  echo "coverage: $test cannot run in build $build" >&2
+  return 1
 }
 
 # A binary is stale when a source that Verilator read for it, or any file
@@ -64,16 +88,18 @@ stale() {
 # =============================================================================
 build_bench() {
   local key=$1
-  local bench=${key%_*} build=${key##*_}
+  local base=${key%_ports*}
+  local bench=${base%_*} build=${base##*_}
   local dir=$out/build/$key
-  local top defines=() files=()
+  local top defines=() files=() suffix=
 
+  [[ $key == *_ports* ]] && suffix=_ports${key##*_ports}
   if [[ $bench == top ]]; then
     top=tb_top
     if [[ $build == min ]]; then
-      files+=(-F "$root/rtl/vd_ddrc_min.f")
+      files+=(-F "$root/rtl/vd_ddrc_min$suffix.f")
     else
-      files+=(-F "$root/rtl/vd_ddrc.f")
+      files+=(-F "$root/rtl/vd_ddrc$suffix.f")
     fi
     files+=(-F "$root/dv/tb/tb.f" -F "$root/dv/cover/cover.f")
   else
@@ -135,7 +161,7 @@ run_line() {
   local test=$1 seed=$2 build=$3 flag=$4
   local key dir bin rc verdict args=()
   key=$(bench_of "$test" "$build")
-  dir=$out/run/${test}_${build}_${seed}
+  dir=$out/run/${test}_$(tag_of "$build")_${seed}
   bin=$out/build/$key/obj/vtb
 
   rm -rf "$dir"
@@ -177,6 +203,7 @@ case "${1:-}" in
     ;;
   --test)
     # Build on first use and again whenever a source is newer than the binary
+    check_build "$2" "$4" || exit 2
     key=$(bench_of "$2" "$4")
     bin=$out/build/$key/obj/vtb
     if stale "$bin"; then
@@ -185,7 +212,7 @@ case "${1:-}" in
       cat "$out/build/$key/status"
     fi
     run_line "$2" "$3" "$4" -
-    name=${2}_${4}_${3}
+    name=${2}_$(tag_of "$4")_${3}
     tail -n 5 "$out/run/$name/sim.log"
     read -r _ _ _ _ result secs rc <"$out/run/$name/result"
     echo "$2 seed $3 $4: $result (${secs}s, exit $rc), log $out/run/$name/sim.log"
@@ -208,6 +235,9 @@ rm -f "$out"/*.txt "$out"/*.log "$out"/*.dat "$out"/*.info "$out"/*.mk
 mkdir -p "$out"
 cat "$@" | grep -v '^\s*#' | grep -v '^\s*$' \
   | awk '{ print $1, $2, $3, ($4 == "" ? "-" : $4) }' >"$out/lines.txt"
+while read -r test seed build flag; do
+  check_build "$test" "$build" || exit 2
+done <"$out/lines.txt"
 
 while read -r test seed build flag; do
   bench_of "$test" "$build"
@@ -223,7 +253,7 @@ done <"$out/lines.txt" | sort -u | sort -s -t_ -k1,1 -r >"$out/benches.txt"
   done <"$out/benches.txt"
   while read -r test seed build flag; do
     key=$(bench_of "$test" "$build")
-    name=${test}_${build}_${seed}
+    name=${test}_$(tag_of "$build")_${seed}
     echo "all: $out/run/$name/result"
     echo "$out/run/$name/result: $out/build/$key.ok"
     echo "	@bash $script --run $test $seed $build $flag"
@@ -262,7 +292,8 @@ declare -A build_data
 left_out=()
 run_cpu=0
 while read -r test seed build flag; do
-  name=${test}_${build}_${seed}
+  tag=$(tag_of "$build")
+  name=${test}_${tag}_${seed}
   if [[ ! -f $out/run/$name/result ]]; then
     echo "FAIL   $test seed $seed $build: not run, its bench did not build"
     left_out+=("$test seed $seed $build: not run, its bench did not build")
@@ -296,7 +327,7 @@ while read -r test seed build flag; do
   elif [[ $result == pass ]]; then
     echo "PASS   $test seed $seed $build (${secs}s)"
     data+=("$out/run/$name/coverage.dat")
-    build_data[$build]+="$out/run/$name/coverage.dat "
+    build_data[$tag]+="$out/run/$name/coverage.dat "
   else
     echo "FAIL   $test seed $seed $build (${secs}s, $result, exit $rc), log $log"
     left_out+=("$test seed $seed $build: failed in Verilator ($result), data not merged")
@@ -320,17 +351,27 @@ verilator_coverage --annotate "$out/annotated" --annotate-min 1 "$out/merged.dat
   >>"$out/merge.log" 2>&1
 cat "$out"/build/*/obj/*__ver.d | tr ' ' '\n' | grep -E '\.svh?$' | sort -u >"$out/sources.txt"
 
+# Every build that the lists name gets its own table, and a build without
+# one fails the gate
 report_args=(--root "$root" --waivers "$waivers" --sources "$out/sources.txt")
 echo
-for build in full min; do
-  [[ -f $out/merged_$build.dat ]] || continue
-  echo "Runs of BUILD=$build alone"
-  python3 "$root/dv/coverage_report.py" "${report_args[@]}" --data "$out/merged_$build.dat" \
-    --table-only
+for build in $(awk '!seen[$3]++ { print $3 }' "$out/lines.txt"); do
+  tag=$(tag_of "$build")
+  label="BUILD=${build%%:*}"
+  [[ $build == *:* ]] && label+=" PORTS=${build#*:}"
+  echo "Runs of $label alone"
+  if [[ ! -f $out/merged_$tag.dat ]]; then
+    echo "FAIL   no passing run of $label, so it has no figures"
+    problems=$((problems + 1))
+  elif ! python3 "$root/dv/coverage_report.py" "${report_args[@]}" \
+    --data "$out/merged_$tag.dat" --table-only; then
+    echo "FAIL   no report of $label"
+    problems=$((problems + 1))
+  fi
   echo
 done
 
-echo "Both builds"
+echo "All builds"
 if ((problems > 0)); then
   echo "INCOMPLETE: $problems builds or runs failed, so the figures below cover the passing runs only"
 fi

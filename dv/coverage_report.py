@@ -271,11 +271,13 @@ def main():
     branch_pct = percent(total[2], total[3])
     print(f"{'total':<12}{total[0]:>8} / {total[1]:<6}{line_pct:>7.1f}%"
           f"{total[2]:>8} / {total[3]:<6}{branch_pct:>7.1f}%")
+    covers = [p for p in points if p.ptype == "user"]
     if args.table_only:
+        print(f"cover points: {sum(1 for p in covers if p.count > 0)} of {len(covers)} hit")
         return 0
 
     # Cover points of the test plan
-    covers = sorted((p for p in points if p.ptype == "user"), key=lambda p: (p.path, p.line))
+    covers.sort(key=lambda p: (p.path, p.line))
     print()
     if covers:
         hit = sum(1 for p in covers if p.count > 0)
