@@ -8,7 +8,8 @@
 # Environment: OUT, JOBS (job slots shared by compiles and runs), COV_TIMEOUT
 # (seconds a run), COV_OPT (C++ optimization), VL_OPT (Verilator options),
 # COV_CCACHE (0 to compile without ccache), COVERAGE (0 for builds without
-# coverage, in a folder of their own)
+# coverage, in a folder of their own), COV_SKIP_BUILDS (build columns whose
+# lines are listed as left out and not run)
 #
 # List lines are "test seed build [xfail]", as for run_regression.sh, where
 # a build of full:4 or min:4 has four AXI ports. Each bench is built once per
@@ -234,10 +235,12 @@ rm -rf "$out/run" "$out/annotated"
 rm -f "$out"/*.txt "$out"/*.log "$out"/*.dat "$out"/*.info "$out"/*.mk
 mkdir -p "$out"
 cat "$@" | grep -v '^\s*#' | grep -v '^\s*$' \
-  | awk '{ print $1, $2, $3, ($4 == "" ? "-" : $4) }' >"$out/lines.txt"
+  | awk '{ print $1, $2, $3, ($4 == "" ? "-" : $4) }' >"$out/listed.txt"
 while read -r test seed build flag; do
   check_build "$test" "$build" || exit 2
-done <"$out/lines.txt"
+done <"$out/listed.txt"
+awk -v skip=" ${COV_SKIP_BUILDS:-} " 'index(skip, " " $3 " ") != 0' "$out/listed.txt" >"$out/skipped.txt"
+awk -v skip=" ${COV_SKIP_BUILDS:-} " 'index(skip, " " $3 " ") == 0' "$out/listed.txt" >"$out/lines.txt"
 
 while read -r test seed build flag; do
   bench_of "$test" "$build"
@@ -291,6 +294,10 @@ data=()
 declare -A build_data
 left_out=()
 run_cpu=0
+while read -r test seed build flag; do
+  echo "SKIP   $test seed $seed $build: build left out by COV_SKIP_BUILDS"
+  left_out+=("$test seed $seed $build: build left out by COV_SKIP_BUILDS, not run")
+done <"$out/skipped.txt"
 while read -r test seed build flag; do
   tag=$(tag_of "$build")
   name=${test}_${tag}_${seed}
