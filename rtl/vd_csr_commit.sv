@@ -255,8 +255,10 @@ module vd_csr_commit
   // Refresh slot of the shadow set, as the refresh unit computes it
   // ===========================================================================
   // Free-running stages. The shadow stands still from the start of a commit,
-  // and the ranks are judged well after the stages have settled.
-  slot_nck_t close_q, q_rd_q, q_wr_q, base_q, turn_q, line_q, scrub_nck_q, slot_nck_q;
+  // and slot_cycles_q, six stages from it, is first read in CommitRanks.
+  slot_nck_t close_q, q_rd_q, q_wr_q, turn_gap_q, line_fixed_q;
+  slot_nck_t base_q, turn_q, line_rest_q;
+  slot_nck_t line_q, scrub_nck_q, slot_nck_q;
   slot_nck_t       slot_cycles_q;
   slot_nck_t       wake_q;
   logic            scrub_on_q;
@@ -267,8 +269,11 @@ module vd_csr_commit
       close_q       <= '0;
       q_rd_q        <= '0;
       q_wr_q        <= '0;
+      turn_gap_q    <= '0;
+      line_fixed_q  <= '0;
       base_q        <= '0;
       turn_q        <= '0;
+      line_rest_q   <= '0;
       line_q        <= '0;
       scrub_nck_q   <= '0;
       slot_nck_q    <= '0;
@@ -277,9 +282,12 @@ module vd_csr_commit
       scrub_on_q    <= 1'b0;
       scrub_count_q <= '0;
     end else begin
+      // Stage 1, terms of the shadow
       close_q <= slot_close_nck(shadow_i.timing);
       q_rd_q <= slot_q_rd(shadow_i.timing);
       q_wr_q <= slot_q_wr(shadow_i.timing);
+      turn_gap_q <= slot_turn_gap(shadow_i.timing);
+      line_fixed_q <= slot_line_fixed(shadow_i.timing, shadow_i.dfi);
       scrub_on_q    <= ScrubEnable && shadow_i.refresh.scrub_en
                     && (shadow_i.refresh.scrub_count != '0);
       scrub_count_q <= shadow_i.refresh.scrub_count;
@@ -287,9 +295,13 @@ module vd_csr_commit
                        + slot_nck_t'(NumPhases - 1)) >> 2) + slot_nck_t'(8)
                     + (shadow_i.pwr.lp_en ? slot_nck_t'(shadow_i.pwr.lp_wakeup_cycles) : '0);
 
+      // Stage 2
       base_q <= slot_base_nck(shadow_i.timing, close_q, shadow_i.refresh.zq_en);
-      turn_q <= slot_turn(shadow_i.timing, q_rd_q, q_wr_q);
-      line_q <= slot_line_nck(shadow_i.timing, shadow_i.dfi, q_rd_q, q_wr_q, turn_q);
+      turn_q <= slot_turn(q_rd_q, q_wr_q, turn_gap_q);
+      line_rest_q <= line_fixed_q + q_rd_q + q_wr_q;
+
+      // Stages 3 to 6
+      line_q <= slot_line_nck(line_rest_q, turn_q);
       scrub_nck_q <= scrub_on_q ? slot_scrub_nck(scrub_count_q, line_q) : '0;
       slot_nck_q <= base_q + scrub_nck_q;
       slot_cycles_q <= (slot_nck_q + slot_nck_t'(NumPhases - 1)) >> 2;

@@ -151,7 +151,7 @@ module vd_dp_scrub
     end else begin
       q_rd_q <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
       q_wr_q <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
-      turn_q <= vd_reg_pkg::slot_turn(cfg_i.timing, q_rd_q, q_wr_q);
+      turn_q <= vd_reg_pkg::slot_turn(q_rd_q, q_wr_q, vd_reg_pkg::slot_turn_gap(cfg_i.timing));
       read_nck_q <= vd_reg_pkg::slot_max(
           slot_nck_t'(cfg_i.timing.rcd), slot_nck_t'(8)
       ) + slot_nck_t'(NumRanks - 1) * turn_q + q_rd_q;

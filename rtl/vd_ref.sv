@@ -102,7 +102,8 @@ module vd_ref
   // follow the active set six cycles late. A slot that starts within six
   // cycles of a commit runs with the old length, and the timing state of the
   // arbiter still keeps the DRAM legal then.
-  slot_nck_t close_q, base_q, q_rd_q, q_wr_q, turn_q, line_q, scrub_nck_q, ref_nck_q;
+  slot_nck_t close_q, base_q, q_rd_q, q_wr_q, turn_gap_q, line_fixed_q;
+  slot_nck_t turn_q, line_rest_q, line_q, scrub_nck_q, ref_nck_q;
   slot_nck_t tail_nck_q, rfc_zq_d, rfc_zq_q;
   cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q, stop_q;
   cyc_t wake_d, wake_q;
@@ -134,7 +135,10 @@ module vd_ref
       base_q        <= '0;
       q_rd_q        <= '0;
       q_wr_q        <= '0;
+      turn_gap_q    <= '0;
+      line_fixed_q  <= '0;
       turn_q        <= '0;
+      line_rest_q   <= '0;
       line_q        <= '0;
       scrub_nck_q   <= '0;
       rfc_zq_q      <= '0;
@@ -158,6 +162,8 @@ module vd_ref
       close_q       <= vd_reg_pkg::slot_close_nck(cfg_i.timing);
       q_rd_q        <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
       q_wr_q        <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
+      turn_gap_q    <= vd_reg_pkg::slot_turn_gap(cfg_i.timing);
+      line_fixed_q  <= vd_reg_pkg::slot_line_fixed(cfg_i.timing, cfg_i.dfi);
       rfc_zq_q      <= rfc_zq_d;
       scrub_on_q    <= scrub_on_d;
       scrub_count_q <= cfg_i.refresh.scrub_count;
@@ -168,10 +174,11 @@ module vd_ref
       upd_slot_q    <= cfg_i.refresh.upd_slot;
       data_q        <= data_d;
 
-      // Slot without scrub, and the scrub line in two steps
+      // Slot without scrub, and the scrub line in three steps
       base_q        <= vd_reg_pkg::slot_base_nck(cfg_i.timing, close_q, cfg_i.refresh.zq_en);
-      turn_q        <= vd_reg_pkg::slot_turn(cfg_i.timing, q_rd_q, q_wr_q);
-      line_q        <= vd_reg_pkg::slot_line_nck(cfg_i.timing, cfg_i.dfi, q_rd_q, q_wr_q, turn_q);
+      turn_q        <= vd_reg_pkg::slot_turn(q_rd_q, q_wr_q, turn_gap_q);
+      line_rest_q   <= line_fixed_q + q_rd_q + q_wr_q;
+      line_q        <= vd_reg_pkg::slot_line_nck(line_rest_q, turn_q);
 
       // Every scrub line of the slot, and the time after the ACT of a line
       // that starts at the stop point. The tRP and level 2 wait that T_line

@@ -196,14 +196,35 @@ package vd_reg_pkg;
   // PRE to REF hand-overs, whose request pipeline tRP does not always cover
   localparam slot_nck_t SlotScrubMargin = slot_nck_t'(16);
 
+  // Q_rd, Q_wr, T_turn and their parts stay below 2^12 nCK for any timing set.
+  // Their differences are taken at that width or at the field width, so that
+  // synthesis sees no borrow into the upper bits of slot_nck_t.
+  localparam int unsigned SlotTermWidth = 12;
+
+  typedef logic [SlotTermWidth-1:0] slot_term_t;
+
   // One less, stopping at zero for an unset timing set
   function automatic slot_nck_t slot_less(input slot_nck_t a);
-    return (a == '0) ? '0 : a - slot_nck_t'(1);
+    slot_term_t less;
+    less = slot_term_t'(a) - slot_term_t'(1);
+    return (a == '0) ? '0 : slot_nck_t'(less);
+  endfunction
+
+  // a - b of two fields, taken as zero below zero
+  function automatic slot_nck_t slot_gap(input logic [7:0] a, input logic [7:0] b);
+    logic [7:0] gap;
+    gap = a - b;
+    return (a > b) ? slot_nck_t'(gap) : '0;
   endfunction
 
   // d = CL - CWL, taken as zero below zero
   function automatic slot_nck_t slot_d(input timing_t t);
-    return (t.cl > t.cwl) ? slot_nck_t'(t.cl) - slot_nck_t'(t.cwl) : '0;
+    return slot_gap(t.cl, t.cwl);
+  endfunction
+
+  // tRTW - d, taken as zero below zero
+  function automatic slot_nck_t slot_rtw_d(input timing_t t);
+    return slot_gap(t.rtw, 8'(slot_d(t)));
   endfunction
 
   // T_close, the limits of the rank's last command before the slot
@@ -231,43 +252,42 @@ package vd_reg_pkg;
 
   // Q_wr, a turn that ends with a write
   function automatic slot_nck_t slot_q_wr(input timing_t t);
-    slot_nck_t d;
-    slot_nck_t rtw_d;
-    d     = slot_d(t);
-    rtw_d = (slot_nck_t'(t.rtw) > d) ? slot_nck_t'(t.rtw) - d : '0;
-    return slot_less(slot_max(slot_nck_t'(t.ccd_l), rtw_d) + d + slot_nck_t'(t.rtr));
+    return
+        slot_less(slot_max(slot_nck_t'(t.ccd_l), slot_rtw_d(t)) + slot_d(t) + slot_nck_t'(t.rtr));
+  endfunction
+
+  // T_turn less the longer of Q_rd and Q_wr
+  function automatic slot_nck_t slot_turn_gap(input timing_t t);
+    slot_nck_t g_2;
+    g_2 = slot_max(slot_max(slot_nck_t'(t.ccd_l), slot_rtw_d(t)), slot_gap(t.wtr_l, t.wtr_s));
+    return g_2 + slot_d(t) + slot_nck_t'(t.rtr) + slot_nck_t'(7);
   endfunction
 
   // T_turn, the longest turn of another rank
-  function automatic slot_nck_t slot_turn(input timing_t t, input slot_nck_t q_rd,
-                                          input slot_nck_t q_wr);
-    slot_nck_t d;
-    slot_nck_t rtw_d;
-    slot_nck_t wtr_gap;
-    slot_nck_t g_2;
-    d       = slot_d(t);
-    rtw_d   = (slot_nck_t'(t.rtw) > d) ? slot_nck_t'(t.rtw) - d : '0;
-    wtr_gap = (t.wtr_l > t.wtr_s) ? slot_nck_t'(t.wtr_l) - slot_nck_t'(t.wtr_s) : '0;
-    g_2     = slot_max(slot_max(slot_nck_t'(t.ccd_l), rtw_d), wtr_gap);
-    return slot_max(q_rd, q_wr) + g_2 + d + slot_nck_t'(t.rtr) + slot_nck_t'(7);
+  function automatic slot_nck_t slot_turn(input slot_nck_t q_rd, input slot_nck_t q_wr,
+                                          input slot_nck_t gap);
+    return slot_max(q_rd, q_wr) + gap;
   endfunction
 
-  // T_line, one scrub line from the command before it to its PRE, with a
-  // rewrite and the CAS waits of a single requestor among NumRanks ranks.
-  // The rewrite follows the read by T_rmw cycles, as an RMW write does.
-  function automatic slot_nck_t slot_line_nck(input timing_t t, input dfi_cfg_t dfi,
-                                              input slot_nck_t q_rd, input slot_nck_t q_wr,
-                                              input slot_nck_t turn);
+  // T_line less its Q_rd, Q_wr and turns. T_line is one scrub line from the
+  // command before it to its PRE, with a rewrite and the CAS waits of a
+  // single requestor among NumRanks ranks. The rewrite follows the read by
+  // T_rmw cycles, as an RMW write does.
+  function automatic slot_nck_t slot_line_fixed(input timing_t t, input dfi_cfg_t dfi);
     slot_nck_t rmw_cycles;
-    slot_nck_t fixed;
-    slot_nck_t turns;
     rmw_cycles = slot_nck_t'(CmdDelay) + ((slot_nck_t'(6) + slot_nck_t'(dfi.trddata_en)
                + slot_nck_t'(dfi.tphy_rdlat)) >> 2) + slot_nck_t'(3 + RmwStoreDelay + 2);
-    fixed = slot_max(slot_nck_t'(t.rp), slot_nck_t'(12)) +
-        slot_max(slot_nck_t'(t.rcd), slot_nck_t'(8)) + slot_nck_t'(t.cl) + slot_nck_t'(t.wr) +
-        slot_nck_t'(4) * rmw_cycles + slot_nck_t'(2) * SlotPaWait + slot_nck_t'(10);
-    turns = slot_nck_t'(2 * (NumRanks - 1)) * turn;
-    return fixed + turns + q_rd + q_wr;
+    return slot_max(
+        slot_nck_t'(t.rp), slot_nck_t'(12)
+    ) + slot_max(
+        slot_nck_t'(t.rcd), slot_nck_t'(8)
+    ) + slot_nck_t'(t.cl) + slot_nck_t'(t.wr) + slot_nck_t'(4) * rmw_cycles +
+        slot_nck_t'(2) * SlotPaWait + slot_nck_t'(10);
+  endfunction
+
+  // T_line from its fixed part with Q_rd and Q_wr added, and T_turn
+  function automatic slot_nck_t slot_line_nck(input slot_nck_t rest, input slot_nck_t turn);
+    return rest + slot_nck_t'(2 * (NumRanks - 1)) * turn;
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
