@@ -2239,8 +2239,8 @@ the frame. Every slot begins in the cycle after its window begins, lasts at
 most W cycles and ends before the next slot begins. The frame and its slots
 have no port of their own, and sections 14.2 and 14.3 give what is seen of
 them at the DFI. Slot lengths follow the
-active configuration up to six cycles late, so a slot that begins within
-six cycles of a commit may have the length of the old configuration.
+active configuration up to seven cycles late, so a slot that begins within
+seven cycles of a commit may have the length of the old configuration.
 
 14.2 Refresh slots
 ------------------
@@ -2338,9 +2338,11 @@ slot, so every programmed line starts even when the PREA waits the whole
 T_close. A read that is held longer than T_line allows is dropped at the
 abort point, D_abort cycles after scrub_stop[r] rises (section 15.1). A read
 decided by then still has its data, rewrite, PRE, REF, tRFC and ZQCS inside
-the slot. A commit for which ceil(N_slot / 4) +
-PD_EN[r] T_wake exceeds W for some rank is refused with ScrubFit (section
-8.4), so the cut to W applies only in the six cycles after a commit.
+the slot. D_abort follows the active configuration up to five cycles late,
+within the seven cycles of the slot lengths. A commit for which
+ceil(N_slot / 4) + PD_EN[r] T_wake exceeds W for some rank is refused with
+ScrubFit (section 8.4), so the cut to W applies only in the seven cycles
+after a commit.
 
 The slot of a soft rank has the same length and the same scrub phase, but it
 holds the rank only from its first cycle until its last command is decided.

@@ -255,10 +255,10 @@ module vd_csr_commit
   // Refresh slot of the shadow set, as the refresh unit computes it
   // ===========================================================================
   // Free-running stages. The shadow stands still from the start of a commit,
-  // and slot_cycles_q, six stages from it, is first read in CommitRanks.
-  slot_nck_t close_q, q_rd_q, q_wr_q, turn_gap_q, line_fixed_q;
-  slot_nck_t base_q, turn_q, line_rest_q;
-  slot_nck_t line_q, scrub_nck_q, slot_nck_q;
+  // and slot_cycles_q, seven stages from it, is first read in CommitRanks.
+  slot_nck_t d_q, rtw_d_q, wtr_gap_q, close_q, q_rd_q, line_fixed_q;
+  slot_nck_t q_wr_q, turn_gap_q, base_q;
+  slot_nck_t turn_q, line_rest_q, line_q, scrub_nck_q, slot_nck_q;
   slot_nck_t       slot_cycles_q;
   slot_nck_t       wake_q;
   logic            scrub_on_q;
@@ -266,11 +266,14 @@ module vd_csr_commit
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      d_q           <= '0;
+      rtw_d_q       <= '0;
+      wtr_gap_q     <= '0;
       close_q       <= '0;
       q_rd_q        <= '0;
+      line_fixed_q  <= '0;
       q_wr_q        <= '0;
       turn_gap_q    <= '0;
-      line_fixed_q  <= '0;
       base_q        <= '0;
       turn_q        <= '0;
       line_rest_q   <= '0;
@@ -283,10 +286,11 @@ module vd_csr_commit
       scrub_count_q <= '0;
     end else begin
       // Stage 1, terms of the shadow
+      d_q <= slot_d(shadow_i.timing);
+      rtw_d_q <= slot_rtw_d(shadow_i.timing);
+      wtr_gap_q <= slot_wtr_gap(shadow_i.timing);
       close_q <= slot_close_nck(shadow_i.timing);
       q_rd_q <= slot_q_rd(shadow_i.timing);
-      q_wr_q <= slot_q_wr(shadow_i.timing);
-      turn_gap_q <= slot_turn_gap(shadow_i.timing);
       line_fixed_q <= slot_line_fixed(shadow_i.timing, shadow_i.dfi);
       scrub_on_q    <= ScrubEnable && shadow_i.refresh.scrub_en
                     && (shadow_i.refresh.scrub_count != '0);
@@ -296,11 +300,15 @@ module vd_csr_commit
                     + (shadow_i.pwr.lp_en ? slot_nck_t'(shadow_i.pwr.lp_wakeup_cycles) : '0);
 
       // Stage 2
+      q_wr_q <= slot_q_wr(shadow_i.timing, d_q, rtw_d_q);
+      turn_gap_q <= slot_turn_gap(shadow_i.timing, d_q, rtw_d_q, wtr_gap_q);
       base_q <= slot_base_nck(shadow_i.timing, close_q, shadow_i.refresh.zq_en);
+
+      // Stage 3
       turn_q <= slot_turn(q_rd_q, q_wr_q, turn_gap_q);
       line_rest_q <= line_fixed_q + q_rd_q + q_wr_q;
 
-      // Stages 3 to 6
+      // Stages 4 to 7
       line_q <= slot_line_nck(line_rest_q, turn_q);
       scrub_nck_q <= scrub_on_q ? slot_scrub_nck(scrub_count_q, line_q) : '0;
       slot_nck_q <= base_q + scrub_nck_q;

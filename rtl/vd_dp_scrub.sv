@@ -133,8 +133,12 @@ module vd_dp_scrub
   // tRFC and ZQCS inside the slot.
   typedef vd_reg_pkg::slot_nck_t slot_nck_t;
 
+  slot_nck_t                 d_q;
+  slot_nck_t                 rtw_d_q;
+  slot_nck_t                 wtr_gap_q;
   slot_nck_t                 q_rd_q;
   slot_nck_t                 q_wr_q;
+  slot_nck_t                 turn_gap_q;
   slot_nck_t                 turn_q;
   slot_nck_t                 read_nck_q;
   logic      [WaitWidth-1:0] abort_delay_q;
@@ -143,15 +147,23 @@ module vd_dp_scrub
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      d_q           <= '0;
+      rtw_d_q       <= '0;
+      wtr_gap_q     <= '0;
       q_rd_q        <= '0;
       q_wr_q        <= '0;
+      turn_gap_q    <= '0;
       turn_q        <= '0;
       read_nck_q    <= '0;
       abort_delay_q <= '0;
     end else begin
+      d_q <= vd_reg_pkg::slot_d(cfg_i.timing);
+      rtw_d_q <= vd_reg_pkg::slot_rtw_d(cfg_i.timing);
+      wtr_gap_q <= vd_reg_pkg::slot_wtr_gap(cfg_i.timing);
       q_rd_q <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
-      q_wr_q <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
-      turn_q <= vd_reg_pkg::slot_turn(q_rd_q, q_wr_q, vd_reg_pkg::slot_turn_gap(cfg_i.timing));
+      q_wr_q <= vd_reg_pkg::slot_q_wr(cfg_i.timing, d_q, rtw_d_q);
+      turn_gap_q <= vd_reg_pkg::slot_turn_gap(cfg_i.timing, d_q, rtw_d_q, wtr_gap_q);
+      turn_q <= vd_reg_pkg::slot_turn(q_rd_q, q_wr_q, turn_gap_q);
       read_nck_q <= vd_reg_pkg::slot_max(
           slot_nck_t'(cfg_i.timing.rcd), slot_nck_t'(8)
       ) + slot_nck_t'(NumRanks - 1) * turn_q + q_rd_q;

@@ -99,10 +99,11 @@ module vd_ref
   // and in self-refresh it leaves tXS after the SRX before its end.
   //
   // The terms are registered between the package functions, so the lengths
-  // follow the active set six cycles late. A slot that starts within six
+  // follow the active set seven cycles late. A slot that starts within seven
   // cycles of a commit runs with the old length, and the timing state of the
   // arbiter still keeps the DRAM legal then.
-  slot_nck_t close_q, base_q, q_rd_q, q_wr_q, turn_gap_q, line_fixed_q;
+  slot_nck_t d_q, rtw_d_q, wtr_gap_q, close_q, q_rd_q, line_fixed_q;
+  slot_nck_t q_wr_q, turn_gap_q, base_q;
   slot_nck_t turn_q, line_rest_q, line_q, scrub_nck_q, ref_nck_q;
   slot_nck_t tail_nck_q, rfc_zq_d, rfc_zq_q;
   cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q, stop_q;
@@ -131,6 +132,9 @@ module vd_ref
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      d_q           <= '0;
+      rtw_d_q       <= '0;
+      wtr_gap_q     <= '0;
       close_q       <= '0;
       base_q        <= '0;
       q_rd_q        <= '0;
@@ -159,10 +163,11 @@ module vd_ref
       stop_q        <= '0;
     end else begin
       // Terms straight from the set
+      d_q           <= vd_reg_pkg::slot_d(cfg_i.timing);
+      rtw_d_q       <= vd_reg_pkg::slot_rtw_d(cfg_i.timing);
+      wtr_gap_q     <= vd_reg_pkg::slot_wtr_gap(cfg_i.timing);
       close_q       <= vd_reg_pkg::slot_close_nck(cfg_i.timing);
       q_rd_q        <= vd_reg_pkg::slot_q_rd(cfg_i.timing);
-      q_wr_q        <= vd_reg_pkg::slot_q_wr(cfg_i.timing);
-      turn_gap_q    <= vd_reg_pkg::slot_turn_gap(cfg_i.timing);
       line_fixed_q  <= vd_reg_pkg::slot_line_fixed(cfg_i.timing, cfg_i.dfi);
       rfc_zq_q      <= rfc_zq_d;
       scrub_on_q    <= scrub_on_d;
@@ -175,6 +180,8 @@ module vd_ref
       data_q        <= data_d;
 
       // Slot without scrub, and the scrub line in three steps
+      q_wr_q        <= vd_reg_pkg::slot_q_wr(cfg_i.timing, d_q, rtw_d_q);
+      turn_gap_q    <= vd_reg_pkg::slot_turn_gap(cfg_i.timing, d_q, rtw_d_q, wtr_gap_q);
       base_q        <= vd_reg_pkg::slot_base_nck(cfg_i.timing, close_q, cfg_i.refresh.zq_en);
       turn_q        <= vd_reg_pkg::slot_turn(q_rd_q, q_wr_q, turn_gap_q);
       line_rest_q   <= line_fixed_q + q_rd_q + q_wr_q;
@@ -207,10 +214,12 @@ module vd_ref
   cyc_t       pos_q;
   logic [2:0] win_q;
   logic       start_q;
+  logic [2:0] win_d;
   logic frame_on, tick;
 
   assign frame_on = (window_q != '0);
   assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1));
+  assign win_d    = tick ? win_q + 3'd1 : win_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -219,7 +228,7 @@ module vd_ref
       start_q <= 1'b0;
     end else begin
       pos_q   <= tick || !frame_on ? '0 : pos_q + cyc_t'(1);
-      win_q   <= tick ? win_q + 3'd1 : win_q;
+      win_q   <= win_d;
       start_q <= tick;
     end
   end
@@ -231,6 +240,15 @@ module vd_ref
   logic ref_en_q, zq_en_q;
   logic [7:0] zq_interval_q;
 
+  // The decode of the window is registered beside win_q and hard_q, from
+  // their next values, because the slot start feeds the power unit and the
+  // arbiter's maintenance slots in the same cycle.
+  logic upd_window_q, hard_window_q, hard_up_q;
+  logic  [NumRanks-1:0] even_owner_q;
+  rank_t                win_owner;
+
+  assign win_owner = rank_t'(win_d[2:1]);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       hard_q        <= '0;
@@ -239,6 +257,10 @@ module vd_ref
       ref_en_q      <= 1'b0;
       zq_en_q       <= 1'b0;
       zq_interval_q <= '0;
+      upd_window_q  <= 1'b0;
+      hard_window_q <= 1'b0;
+      hard_up_q     <= 1'b1;
+      even_owner_q  <= '0;
     end else begin
       hard_q        <= cfg_i.rank_hard;
       busy_q        <= soft_busy_i;
@@ -246,6 +268,12 @@ module vd_ref
       ref_en_q      <= cfg_i.refresh.ref_en;
       zq_en_q       <= cfg_i.refresh.zq_en;
       zq_interval_q <= cfg_i.refresh.zq_interval;
+      upd_window_q  <= (win_d == 3'd1);
+      hard_window_q <= !win_d[0] && cfg_i.rank_hard[win_owner];
+      hard_up_q     <= !rank_down_i[win_owner];
+      for (int r = 0; r < NumRanks; r++) begin
+        even_owner_q[r] <= !win_d[0] && (win_owner == rank_t'(r));
+      end
     end
   end
 
@@ -286,26 +314,28 @@ module vd_ref
   // slot. A rank that init never woke takes no refresh at all.
   always_comb begin
     owner       = rank_t'(win_q[2:1]);
-    upd_window  = (win_q == 3'd1);
-    hard_window = !win_q[0] && hard_q[owner];
+    upd_window  = upd_window_q;
+    hard_window = hard_window_q;
 
     // The slot has no room for tXS after an SRX, so a rank whose DLL is
-    // still locking takes no slot. Its credit keeps counting.
+    // still locking takes no slot. Its credit keeps counting. Both credit
+    // sums are compared before due selects one, because due arrives late.
     for (int r = 0; r < NumRanks; r++) begin
-      credit_t next;
+      credit_t due_next;
       logic    counts;
       logic    ready;
-      counts    = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r];
-      ready     = counts && !xsdll_i[r];
-      due[r]    = start_q && counts && !win_q[0] && (owner == rank_t'(r));
-      next      = owed_q[r] + (due[r] ? credit_t'(1) : credit_t'(0));
-      urgent[r] = ready && (next >= CreditMax);
-      want[r]   = urgent[r] || (ready && !busy_q[r] && (next > CreditMin));
+      counts = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r];
+      ready = counts && !xsdll_i[r];
+      due[r] = start_q && counts && even_owner_q[r];
+      due_next = owed_q[r] + credit_t'(1);
+      urgent[r] = ready && (due[r] ? (due_next >= CreditMax) : (owed_q[r] >= CreditMax));
+      want[r]   = urgent[r] || (ready && !busy_q[r]
+                                && (due[r] ? (due_next > CreditMin) : (owed_q[r] > CreditMin)));
     end
 
     soft_go = (urgent != '0) ? urgent : want;
     ref_rank = hard_window ? owner : first_from(soft_go, owner);
-    ref_go = start_q && ref_en_q && !upd_window && (hard_window ? !down_q[owner] : (soft_go != '0));
+    ref_go = start_q && ref_en_q && !upd_window && (hard_window ? hard_up_q : (soft_go != '0));
     upd_go = start_q && upd_window && (upd_len_q != '0);
 
     // A slot that the credit forces on a busy soft rank carries its scrub

@@ -203,7 +203,8 @@ package vd_reg_pkg;
 
   typedef logic [SlotTermWidth-1:0] slot_term_t;
 
-  // One less, stopping at zero for an unset timing set
+  // One less, stopping at zero for an unset timing set. The argument must be
+  // below 2^12, or the result is cut to SlotTermWidth bits.
   function automatic slot_nck_t slot_less(input slot_nck_t a);
     slot_term_t less;
     less = slot_term_t'(a) - slot_term_t'(1);
@@ -250,17 +251,22 @@ package vd_reg_pkg;
     return slot_less(g_rd + slot_nck_t'(t.rtr));
   endfunction
 
-  // Q_wr, a turn that ends with a write
-  function automatic slot_nck_t slot_q_wr(input timing_t t);
-    return
-        slot_less(slot_max(slot_nck_t'(t.ccd_l), slot_rtw_d(t)) + slot_d(t) + slot_nck_t'(t.rtr));
+  // tWTR_L - tWTR_S, taken as zero below zero
+  function automatic slot_nck_t slot_wtr_gap(input timing_t t);
+    return slot_gap(t.wtr_l, t.wtr_s);
   endfunction
 
-  // T_turn less the longer of Q_rd and Q_wr
-  function automatic slot_nck_t slot_turn_gap(input timing_t t);
-    slot_nck_t g_2;
-    g_2 = slot_max(slot_max(slot_nck_t'(t.ccd_l), slot_rtw_d(t)), slot_gap(t.wtr_l, t.wtr_s));
-    return g_2 + slot_d(t) + slot_nck_t'(t.rtr) + slot_nck_t'(7);
+  // Q_wr, a turn that ends with a write, from d and rtw_d
+  function automatic slot_nck_t slot_q_wr(input timing_t t, input slot_nck_t d,
+                                          input slot_nck_t rtw_d);
+    return slot_less(slot_max(slot_nck_t'(t.ccd_l), rtw_d) + d + slot_nck_t'(t.rtr));
+  endfunction
+
+  // T_turn less the longer of Q_rd and Q_wr, from d, rtw_d and the tWTR gap
+  function automatic slot_nck_t slot_turn_gap(input timing_t t, input slot_nck_t d,
+                                              input slot_nck_t rtw_d, input slot_nck_t wtr_gap);
+    return slot_max(slot_max(slot_nck_t'(t.ccd_l), rtw_d), wtr_gap) + d + slot_nck_t'(t.rtr) +
+        slot_nck_t'(7);
   endfunction
 
   // T_turn, the longest turn of another rank
