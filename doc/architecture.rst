@@ -299,7 +299,9 @@ The sources are chained as the table below gives.
        The holds of all sources are ORed.
 
 vd_ref counts the frame position and registers the slot lengths from the
-active configuration in three stages, so no long sum sits in one cycle.
+active configuration in seven stages, so no long sum sits in one cycle. The
+lengths follow the active configuration up to seven cycles late (interface
+section 14.1).
 vd_ref_slot runs one refresh slot at a time and vd_ref_upd the update slot,
 and the two never overlap. Each withdraws its request for the last cycle of
 a slot, because the arbiter decides from the request of the previous cycle.

@@ -415,3 +415,60 @@ update slot.
        for the full tXSDLL.
      - unit_ref
 
+
+7 Static configuration stages
+=============================
+
+The registered steps that the slot-length arithmetic of vd_csr_commit, vd_ref
+and vd_dp_scrub takes for the 400 MHz clock were reviewed by working the
+first use of each stage after reset, init and a commit through the RTL, and
+by a formal comparison of the old and new slot-term functions over every
+timing and DFI set. The registered window decode of vd_ref was read against
+the expressions it replaces. The findings and their resolutions are below.
+
+.. list-table:: Synthesis timing review, slot-length stages
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Item
+     - Finding
+     - Resolution
+   * - Slot-length stages, vd_dp_scrub
+     - Splitting T_turn in vd_ref and vd_csr_commit left vd_dp_scrub
+       computing the gap and the turn in one cycle. Its turn_q no longer
+       equals that of vd_ref, synthesis stops merging the two, and the
+       old path ends at u_scrub.turn_q (-202.7 ps, the worst endpoint of
+       the re-run).
+     - vd_dp_scrub takes the same stages as the other two units, so its
+       registers match those of vd_ref again. Its turn, read time and abort
+       delay are 3, 4 and 5 cycles deep with the split of the first stage.
+   * - Slot-length stages, first stage
+     - The first-stage gap register of the commit check still misses the
+       clock (-188.8 ps), so d, rtw_d and wtr_gap need a stage of their own.
+       That makes ref_len_q seven cycles deep.
+     - Sections 14.1 and 14.2 and the vd_ref comment move from six to seven
+       cycles. a_slot_fits_window already waits seven cycles of a constant
+       set and reads ref_nck_q, which is six deep. The commit check still reads
+       slot_cycles_q with a margin of 30 cycles (eight ports) and 4 cycles
+       (four ports) counted from the commit write, and the first slot
+       after the first commit comes 8 cycles after ref_len_q settles.
+   * - Slot-length arithmetic width
+     - Differences of 8-bit fields and the decrement at 12 bits could change
+       a value if a term passed its width.
+     - None needed. Q_rd <= 768, Q_wr <= 764 and T_turn <= 1540 for every
+       field value, and the old and new functions were proved equal over
+       every timing and DFI set.
+   * - Slot-length stages, abort point
+     - With the gap split, vd_dp_scrub's abort delay follows a commit five
+       cycles late, and section 14.2 gives no lag for D_abort.
+     - Section 14.2 states that D_abort follows the active set as late as
+       the slot lengths do.
+   * - Slot-length stages, mutation list
+     - The added stages moved the statements of three mutants in vd_ref and
+       vd_dp_scrub, and their listed lines pointed at other text.
+     - The entries are relocated, and each listed line is checked against
+       the statement it mutates.
+   * - Architecture text, vd_ref stages
+     - The text gives three stages for the slot lengths, against six in
+       the RTL (seven with the split first stage).
+     - The text gives the lag of section 14.1.
