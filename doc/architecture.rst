@@ -300,8 +300,8 @@ The sources are chained as the table below gives.
 
 vd_ref counts the frame position and registers the slot lengths from the
 active configuration in seven stages, so no long sum sits in one cycle. The
-lengths follow the active configuration up to seven cycles late (interface
-section 14.1).
+lengths follow the active configuration up to seven cycles late (section
+14.1 of the interface specification).
 vd_ref_slot runs one refresh slot at a time and vd_ref_upd the update slot,
 and the two never overlap. Each withdraws its request for the last cycle of
 a slot, because the arbiter decides from the request of the previous cycle.
