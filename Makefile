@@ -39,7 +39,8 @@ endif
 RUN_DIR   = $(OUT)/test/$(TEST)_$(BUILD)$(PORTS_TAG)_$(SEED)
 UNIT      = $(patsubst unit_%,%,$(TEST))
 
-.PHONY: all lint elab test bound model mutants formal formal-deep formal-wait format help clean
+.PHONY: all lint elab test bound model mutants formal formal-deep formal-wait formal-induction \
+        format help clean
 
 all: lint elab test
 
@@ -50,6 +51,7 @@ help:
 	@echo "  bound also takes REF_EN ZQ_EN UPD_SLOT SCRUB_EN SCRUB_COUNT PD_EN PD_IDLE LP_EN"
 	@echo "  LP_WAKEUP_CYCLES PHYMSTR_SR WINDOW BUILD PORTS"
 	@echo "make vtest [TEST=name SEED=n BUILD=full|min] | coverage | formal | formal-deep | formal-wait"
+	@echo "make formal-induction"
 	@echo "make synth | pnr | model | mutants"
 
 # -----------------------------------------------------------------------------
@@ -139,8 +141,8 @@ mutants:
 	bash dv/mutants/run.sh
 
 # -----------------------------------------------------------------------------
-# Proofs of the scheduling core: the CI set, the deeper bounded set and the
-# unbounded wait proof
+# Proofs of the scheduling core: the CI set, the deeper bounded set, the
+# unbounded wait proof by PDR and the wait induction with its invariants
 # -----------------------------------------------------------------------------
 formal:
 	OUT=$(OUT) bash formal/run.sh ci
@@ -150,6 +152,9 @@ formal-deep:
 
 formal-wait:
 	OUT=$(OUT) bash formal/run.sh wait
+
+formal-induction:
+	OUT=$(OUT) bash formal/run.sh induction
 
 # -----------------------------------------------------------------------------
 # Source formatting with the team's flag set

@@ -25,8 +25,14 @@ case $suite in
     tasks=(wait_hard wait_soft)
     limit=${FORMAL_LIMIT:-14400}
     ;;
+  induction)
+    # Base case and step of each task run side by side, so one task at a time
+    tasks=(wait_inv wait_ind)
+    limit=${FORMAL_LIMIT:-14400}
+    jobs=${JOBS:-1}
+    ;;
   *)
-    echo "usage: run.sh [ci|deep|wait] [task...]" >&2
+    echo "usage: run.sh [ci|deep|wait|induction] [task...]" >&2
     exit 2
     ;;
 esac
@@ -86,6 +92,7 @@ read_list(os.path.join(root, "rtl/units/vd_timing.f"))
 read_list(os.path.join(root, "rtl/units/vd_arb.f"))
 add(os.path.join(root, "formal/vd_arb_props.sv"))
 add(os.path.join(root, "formal/vd_arb_formal.sv"))
+add(os.path.join(root, "formal/vd_arb_wait_inv.sv"))
 
 names = [os.path.basename(f) for f in files + headers]
 clash = {n for n in names if names.count(n) > 1}
@@ -143,12 +150,24 @@ def read(name):
         return ""
 
 
-# Mode and depth of a task, from the configuration its folder keeps
+# Mode, depth and engine of a task, from the configuration its folder keeps
 def setting(task, key):
     for line in read(f"{task}/config.sby").splitlines():
         words = line.split()
         if len(words) == 2 and words[0] == key:
             return words[1]
+    return "?"
+
+
+def engine(task):
+    section = ""
+    for line in read(f"{task}/config.sby").splitlines():
+        line = line.strip()
+        if line.startswith("["):
+            section = line
+        elif section == "[engines]" and line:
+            words = line.split()
+            return " ".join(w for w in words if not w.startswith("-"))
     return "?"
 
 
@@ -165,14 +184,19 @@ def results(task):
 
 
 bad = 0
-print(f"{'task':<12}{'property':<20}{'kind':<8}{'result':<10}{'step':>5}  {'depth':<10}")
+# A prove task by induction gives its k, one by PDR has no depth
+print(f"{'task':<12}{'property':<24}{'kind':<8}{'result':<10}{'step':>5}  {'depth':<11}"
+      f"{'engine':<16}")
 for task in tasks:
     mode = setting(task, "mode")
-    depth = "unbounded" if mode == "prove" else setting(task, "depth")
+    used = engine(task)
+    depth = setting(task, "depth")
+    if mode == "prove":
+        depth = f"k {depth if depth != '?' else 20}" if used.startswith("smtbmc") else "unbounded"
     rows = results(task)
     for name, row in sorted(rows.items()):
-        print(f"{task:<12}{name:<20}{row['kind'].lower():<8}{row['status']:<10}"
-              f"{row['depth'] or '-':>5}  {depth:<10}")
+        print(f"{task:<12}{name:<24}{row['kind'].lower():<8}{row['status']:<10}"
+              f"{row['depth'] or '-':>5}  {depth:<11}{used:<16}")
         bad += row["status"] != "PASS"
     words = read(f"{task}/status").split()
     status = words[0] if words else "NONE"
@@ -181,7 +205,7 @@ for task in tasks:
     took = "no time"
     if len(times) == 3:
         took = f"wall {float(times[0]):.0f} s, cpu {float(times[1]) + float(times[2]):.0f} s"
-    print(f"{task:<12}{'(task)':<20}{mode:<8}{status:<10}{'':>5}  {depth:<10}{took}")
+    print(f"{task:<12}{'(task)':<24}{mode:<8}{status:<10}{'':>5}  {depth:<11}{used:<16}{took}")
     if status != "PASS" or not rows:
         bad += 1
 print()

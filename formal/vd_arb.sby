@@ -10,6 +10,9 @@ hard_deep  smt   all_hard
 soft_deep  smt   rank3_soft
 cover_deep smt   rank3_soft  reach
 wait_cover smt   all_hard    reach       wait_reach
+wait_inv   ind   all_hard    reach       inv
+wait_ind   ind   all_hard    wait        inv
+wait_most  smt   all_hard    reach       wait_reach  inv
 
 [options]
 hard:       mode bmc
@@ -28,11 +31,17 @@ cover_deep: mode cover
 cover_deep: depth 16
 wait_cover: mode cover
 wait_cover: depth 24
+wait_inv:   mode prove
+wait_inv:   depth 3
+wait_ind:   depth 8
+wait_most:  mode cover
+wait_most:  depth 40
 multiclock off
 
 [engines]
 smt: smtbmc bitwuzla
 pdr: abc pdr
+ind: smtbmc bitwuzla
 
 [script]
 all_hard:   read_slang -D FORMAL -D VD_NO_ASSERT -G SoftRank=0 --unroll-limit=65536 -f defines.f -f sources.f --top vd_arb_formal
@@ -44,3 +53,4 @@ wait:       -D VD_WAIT_PROOF
 reach:      -D VD_COVER_ONLY
 wait_reach: -D VD_WAIT_COVER
 first_cas:  -D VD_FIRST_CAS_COVER
+inv:        -D VD_WAIT_INV
