@@ -27,7 +27,7 @@ case $suite in
     ;;
   induction)
     # Base case and step of each task run side by side, so one task at a time
-    tasks=(wait_inv wait_ind)
+    tasks=(wait_inv wait_serve wait_ind)
     limit=${FORMAL_LIMIT:-14400}
     jobs=${JOBS:-1}
     ;;

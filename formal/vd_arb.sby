@@ -11,8 +11,9 @@ soft_deep  smt   rank3_soft
 cover_deep smt   rank3_soft  reach
 wait_cover smt   all_hard    reach       wait_reach
 wait_inv   ind   all_hard    reach       inv
-wait_ind   ind   all_hard    wait        inv
-wait_most  smt   all_hard    reach       wait_reach  inv
+wait_serve ind   all_hard    reach       inv         service     inv_assumed
+wait_ind   ind   all_hard    wait        inv         service     inv_assumed service_assumed
+wait_most  smt   all_hard    reach       wait_reach  inv         service
 
 [options]
 hard:       mode bmc
@@ -33,9 +34,13 @@ wait_cover: mode cover
 wait_cover: depth 24
 wait_inv:   mode prove
 wait_inv:   depth 3
-wait_ind:   depth 8
+wait_serve: mode prove
+wait_serve: depth 22
+wait_ind:   depth 2
+ind:        vcd_sim on
 wait_most:  mode cover
 wait_most:  depth 40
+wait_most:  vcd off
 multiclock off
 
 [engines]
@@ -53,4 +58,7 @@ wait:       -D VD_WAIT_PROOF
 reach:      -D VD_COVER_ONLY
 wait_reach: -D VD_WAIT_COVER
 first_cas:  -D VD_FIRST_CAS_COVER
-inv:        -D VD_WAIT_INV
+inv:             -D VD_WAIT_INV
+service:         -D VD_WAIT_SERVICE
+inv_assumed:     -D VD_WAIT_INV_ASSUMED
+service_assumed: -D VD_WAIT_SERVICE_ASSUMED

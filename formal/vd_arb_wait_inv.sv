@@ -39,8 +39,21 @@ module vd_arb_wait_inv
 
   assign timing = vd_arb_formal.cfg.timing;
 
+  // A task that proved a group in a run of its own assumes it instead
+`ifdef VD_WAIT_INV_ASSUMED
+  `define VD_INV(name, expr) \
+    always @(posedge clk_i) if (rst_ni) name : assume (expr);
+`else
   `define VD_INV(name, expr) \
     always @(posedge clk_i) if (rst_ni) name : assert (expr);
+`endif
+`ifdef VD_WAIT_SERVICE_ASSUMED
+  `define VD_SERVICE(name, expr) \
+    always @(posedge clk_i) if (rst_ni) name : assume (expr);
+`else
+  `define VD_SERVICE(name, expr) \
+    always @(posedge clk_i) if (rst_ni) name : assert (expr);
+`endif
 
   // ===========================================================================
   // First two cycles after reset
@@ -546,7 +559,70 @@ module vd_arb_wait_inv
 
   `VD_INV(p_inv_slots, since_q < 1 || slots_match)
 
+`ifdef VD_WAIT_SERVICE
+  // ===========================================================================
+  // Service of each rank
+  // ===========================================================================
+  // A rank with a queued CAS issues one within ServiceGap cycles. A requestor
+  // is served by the second such CAS at the latest, because its rank's queue
+  // holds one other requestor and stays in order, so its wait is at most
+  // 2 ServiceGap + 1 cycles, within the limit of p_cas_bound.
+  localparam int unsigned ServiceGap = 20;
+
+  count_t                  starve_q [Ranks];
+  logic   [Requestors-1:0] served_q;
+
+  always_ff @(posedge clk_i) begin
+    if (!rst_ni) begin
+      for (int r = 0; r < Ranks; r++) starve_q[r] <= '0;
+      served_q <= '0;
+    end else begin
+      for (int r = 0; r < Ranks; r++) begin
+        logic pending, issue;
+        pending = 1'b0;
+        for (int p = 2 * r; p < 2 * r + 2; p++) begin
+          pending = pending || u_props.entered_q[p] || u_props.entering[p];
+        end
+        issue = vd_arb_formal.cas_issue.valid && (vd_arb_formal.cas_issue.rank == rank_t'(r));
+        if (issue || !pending) starve_q[r] <= '0;
+        else if (starve_q[r] != '1) starve_q[r] <= starve_q[r] + 1'b1;
+      end
+      for (int p = 0; p < Requestors; p++) begin
+        logic other;
+        other = vd_arb_formal.cas_issue.valid && (vd_arb_formal.cas_issue.rank == rank_t'(p / 2)) &&
+            (vd_arb_formal.cas_issue.id != PoolIdxWidth'(p));
+        served_q[p] <= u_props.entered_q[p] && !u_props.entering[p] && !u_props.is_issued[p] &&
+            (served_q[p] || other);
+      end
+    end
+  end
+
+  logic service_ok, served_ok;
+
+  always_comb begin
+    service_ok = 1'b1;
+    served_ok  = 1'b1;
+    for (int r = 0; r < Ranks; r++) begin
+      if (starve_q[r] > count_t'(ServiceGap)) service_ok = 1'b0;
+    end
+    for (int p = 0; p < Requestors; p++) begin
+      int unsigned mate, most;
+      mate = p ^ 1;
+      most = served_q[p] ? starve_q[p/2] + ServiceGap + 1 : starve_q[p/2];
+      if (served_q[p] &&
+          (!u_props.entered_q[p] || (u_props.entered_q[mate] && u_props.older_q[mate][p]))) begin
+        served_ok = 1'b0;
+      end
+      if (u_props.entered_q[p] && u_props.wait_q[p] > most) served_ok = 1'b0;
+    end
+  end
+
+  `VD_SERVICE(p_inv_served, served_ok)
+  `VD_SERVICE(p_rank_service, service_ok)
+`endif
+
   `undef VD_INV
+  `undef VD_SERVICE
 
   // ===========================================================================
   // Longest waits reached from reset
@@ -567,9 +643,32 @@ module vd_arb_wait_inv
       c_wait_16 : cover (wait_most >= 16);
       c_wait_18 : cover (wait_most >= 18);
       c_wait_20 : cover (wait_most >= 20);
+      c_wait_22 : cover (wait_most >= 22);
       c_wait_24 : cover (wait_most >= 24);
+      c_wait_28 : cover (wait_most >= 28);
     end
   end
+
+`ifdef VD_WAIT_SERVICE
+  count_t starve_most;
+
+  always_comb begin
+    starve_most = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      if (starve_q[r] > starve_most) starve_most = starve_q[r];
+    end
+  end
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      c_starve_12 : cover (starve_most >= 12);
+      c_starve_16 : cover (starve_most >= 16);
+      c_starve_18 : cover (starve_most >= 18);
+      c_starve_20 : cover (starve_most >= 20);
+      c_starve_21 : cover (starve_most >= 21);
+    end
+  end
+`endif
 
 endmodule
 
