@@ -452,6 +452,11 @@ module vd_arb_wait_inv
       if (u_props.entered_q[p] && since_q != '1 && u_props.wait_q[p] >= since_q) begin
         book_match = 1'b0;
       end
+      if (u_props.entered_q[p] && !(vd_arb_formal.head_q[p].valid &&
+                                    vd_arb_formal.head_q[p].cmd inside {CmdRd, CmdWr} &&
+                                    u_props.head_q[p] == vd_arb_formal.head_q[p])) begin
+        book_match = 1'b0;
+      end
       for (int q = 0; q < Requestors; q++) begin
         if (u_props.entered_q[p] && u_props.entered_q[q] &&
             u_props.older_q[q][p] != u_arb.u_l3.cas_older_q[q][p]) begin
@@ -603,7 +608,16 @@ module vd_arb_wait_inv
     service_ok = 1'b1;
     served_ok  = 1'b1;
     for (int r = 0; r < Ranks; r++) begin
+      logic oldest;
       if (starve_q[r] > count_t'(ServiceGap)) service_ok = 1'b0;
+
+      // The requestor that started the count is still queued
+      oldest = 1'b0;
+      for (int p = 2 * r; p < 2 * r + 2; p++) begin
+        if (u_props.entered_q[p] && u_props.wait_q[p] + 1 >= starve_q[r]) oldest = 1'b1;
+      end
+      if (starve_q[r] != '0 && !oldest) served_ok = 1'b0;
+      if (since_q != '1 && starve_q[r] > since_q) served_ok = 1'b0;
     end
     for (int p = 0; p < Requestors; p++) begin
       int unsigned mate, most;
