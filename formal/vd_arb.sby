@@ -14,6 +14,7 @@ wait_inv   ind   all_hard    reach       inv
 wait_serve ind   all_hard    reach       inv         service     inv_assumed
 wait_ind   ind   all_hard    wait        inv         service     inv_assumed service_assumed
 wait_most  smt   all_hard    reach       wait_reach  inv         service
+wait_sane  smt   all_hard    reach       wait_reach  inv         service     inv_assumed service_assumed
 
 [options]
 hard:       mode bmc
@@ -41,6 +42,9 @@ ind:        vcd_sim on
 wait_most:  mode cover
 wait_most:  depth 40
 wait_most:  vcd off
+wait_sane:  mode cover
+wait_sane:  depth 30
+wait_sane:  vcd off
 multiclock off
 
 [engines]
