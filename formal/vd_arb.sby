@@ -10,6 +10,11 @@ hard_deep  smt   all_hard
 soft_deep  smt   rank3_soft
 cover_deep smt   rank3_soft  reach
 wait_cover smt   all_hard    reach       wait_reach
+wait_inv   ind   all_hard    reach       inv
+wait_serve ind   all_hard    reach       inv         service     inv_assumed
+wait_ind   ind   all_hard    wait        inv         service     inv_assumed service_assumed
+wait_most  smt   all_hard    reach       wait_reach  inv         service
+wait_sane  smt   all_hard    reach       wait_reach  inv         service     inv_assumed service_assumed
 
 [options]
 hard:       mode bmc
@@ -28,11 +33,24 @@ cover_deep: mode cover
 cover_deep: depth 16
 wait_cover: mode cover
 wait_cover: depth 24
+wait_inv:   mode prove
+wait_inv:   depth 3
+wait_serve: mode prove
+wait_serve: depth 22
+wait_ind:   depth 2
+ind:        vcd_sim on
+wait_most:  mode cover
+wait_most:  depth 40
+wait_most:  vcd off
+wait_sane:  mode cover
+wait_sane:  depth 30
+wait_sane:  vcd off
 multiclock off
 
 [engines]
 smt: smtbmc bitwuzla
 pdr: abc pdr
+ind: smtbmc bitwuzla
 
 [script]
 all_hard:   read_slang -D FORMAL -D VD_NO_ASSERT -G SoftRank=0 --unroll-limit=65536 -f defines.f -f sources.f --top vd_arb_formal
@@ -44,3 +62,7 @@ wait:       -D VD_WAIT_PROOF
 reach:      -D VD_COVER_ONLY
 wait_reach: -D VD_WAIT_COVER
 first_cas:  -D VD_FIRST_CAS_COVER
+inv:             -D VD_WAIT_INV
+service:         -D VD_WAIT_SERVICE
+inv_assumed:     -D VD_WAIT_INV_ASSUMED
+service_assumed: -D VD_WAIT_SERVICE_ASSUMED
