@@ -65,6 +65,7 @@ endfunction
 bit traffic_stop;
 
 task automatic background_traffic(int unsigned port, int unsigned rows, int unsigned cols);
+  /*verilator no_inline_task*/
   busy_ports++;
   while (!traffic_stop) begin
     for (int unsigned i = 0; i < 8 && !traffic_stop; i++) begin

@@ -193,6 +193,7 @@ int unsigned review_soft_threads;
 
 // Row hits on row 0 of rank 3, one bank group a burst
 task automatic rank3_hits(int unsigned port);
+  /*verilator no_inline_task*/
   review_soft_threads++;
   while (!review_soft_quit) begin
     if (port_pending(port) < PortOutstanding) begin
@@ -207,6 +208,7 @@ endtask
 
 // Reads of the preloaded row 0 of a hard port, four lines at a time
 task automatic hard_hits(int unsigned port);
+  /*verilator no_inline_task*/
   review_soft_threads++;
   while (!review_soft_quit) begin
     if (port_pending(port) < 4)

@@ -253,6 +253,7 @@ endfunction
 // port accepts, so it never runs dry
 task automatic soft_saturate(int unsigned port, soft_region_t region, int unsigned write_pct,
                              bit narrow_only = 1'b0);
+  /*verilator no_inline_task*/
   soft_threads++;
   while (!soft_quit) begin
     if (port_pending(port) < 2 * PortOutstanding) begin

@@ -407,6 +407,7 @@ endtask
 // ===========================================================================
 task automatic backlog(int unsigned port, int unsigned count, bit write_first, bit close,
                        int unsigned delay);
+  /*verilator no_inline_task*/
   busy_ports++;
   repeat (delay) @(posedge clk);
   for (int unsigned i = 0; i < count; i++) begin
@@ -436,6 +437,7 @@ bit soft_backlog_stop;
 // until the hard ports are done.
 task automatic soft_backlog(int unsigned port, int unsigned count, bit write_first,
                             int unsigned delay);
+  /*verilator no_inline_task*/
   longint unsigned first;
   soft_backlog_busy++;
   repeat (delay) @(posedge clk);
