@@ -87,6 +87,30 @@ module vd_pwr
   end
 
   // ===========================================================================
+  // Exit wait after a REF
+  // ===========================================================================
+  // A rank put down inside tRFC leaves for work only once tXP ends before
+  // tRFC does. Four cycles cover the show, the decision, its phase and the
+  // release of the hold.
+  logic [7:0] rfc_wait_d;
+  logic [7:0] rfc_wait_q;
+
+  always_comb begin
+    logic [7:0] span;
+    span       = (cfg_i.timing.rfc > 10'(cfg_i.timing.xp)) ?
+                 8'((cfg_i.timing.rfc - 10'(cfg_i.timing.xp)) >> 2) : '0;
+    rfc_wait_d = (span > 8'd4) ? span - 8'd4 : '0;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rfc_wait_q <= '0;
+    end else begin
+      rfc_wait_q <= rfc_wait_d;
+    end
+  end
+
+  // ===========================================================================
   // Ranks
   // ===========================================================================
   logic [NumRanks-1:0] want;
@@ -108,6 +132,7 @@ module vd_pwr
       .pd_idle_i   (cfg_i.pwr.pd_idle),
       .sr_idle_i   (cfg_i.pwr.sr_idle),
       .xsdll_i     (cfg_i.timing.xsdll),
+      .rfc_wait_i  (rfc_wait_q),
       .ref_maint_i (ref_maint_i[r]),
       .ref_hold_i  (ref_hold_i[r]),
       .ref_ack_o   (ref_ack_o[r]),

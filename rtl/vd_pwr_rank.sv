@@ -19,6 +19,7 @@ module vd_pwr_rank
     input logic [15:0] pd_idle_i,
     input logic [19:0] sr_idle_i,
     input logic [10:0] xsdll_i,
+    input logic [ 7:0] rfc_wait_i,
 
     // Requests passed on to the arbiter
     input  maint_req_t ref_maint_i,
@@ -98,6 +99,7 @@ module vd_pwr_rank
   logic              drop_sys_q;
   logic       [15:0] pd_count_q;
   logic       [19:0] sr_count_q;
+  logic       [ 7:0] rfc_left_q;
 
   // ===========================================================================
   // Forwarded request
@@ -114,6 +116,7 @@ module vd_pwr_rank
   logic              droppable;
   logic              need;
   logic              stay;
+  logic              rfc_wait;
   logic              wake;
   logic              held;
 
@@ -145,8 +148,13 @@ module vd_pwr_rank
   // Work and settings do not end a low state while another unit holds the
   // rank. The update slot may have handed the DFI to the PHY, and the rank
   // could not be served before the hold ends anyway.
-  assign held = ref_hold_i || sys_hold_i;
-  assign wake = !ready_i || need || ((pending_i || !stay) && !held);
+  assign held     = ref_hold_i || sys_hold_i;
+
+  // Work alone does not end the unit's own power-down while tRFC of the
+  // rank's last REF still has more than tXP to run. The PDX then lands
+  // just before tRFC ends, so the rank stays down for nothing it could use.
+  assign rfc_wait = own_low && (power_q == PowerDown) && (rfc_left_q != '0);
+  assign wake     = !ready_i || need || (((pending_i && !rfc_wait) || !stay) && !held);
 
   // ===========================================================================
   // Request shown to the arbiter
@@ -313,6 +321,20 @@ module vd_pwr_rank
   end
 
   // ===========================================================================
+  // tRFC left after a REF
+  // ===========================================================================
+  // Loaded at every REF of the rank, whoever asked for it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rfc_left_q <= '0;
+    end else if (maint_ack_i && ack_cmd_i == CmdRef) begin
+      rfc_left_q <= rfc_wait_i;
+    end else if (rfc_left_q != '0) begin
+      rfc_left_q <= rfc_left_q - 8'd1;
+    end
+  end
+
+  // ===========================================================================
   // DLL lock after a self-refresh exit
   // ===========================================================================
   // Counted from the SRX decision, one cycle longer than tXSDLL rounds up to,
@@ -369,6 +391,14 @@ module vd_pwr_rank
   `VD_ASSERT(a_pde_after_ref, maint_ack_i && ack_cmd_i == CmdPde |-> !$past
                               (maint_ack_i && ack_cmd_i == CmdRef), clk_i, rst_ni)
   `VD_ASSERT(a_no_entry_in_scrub, scrub_i && own_shown |-> exit_shown, clk_i, rst_ni)
+  `VD_ASSERT(a_no_exit_for_work_in_rfc,
+             rfc_wait && ready_i && !need && stay && target_q == TargetDown |-> !exit_shown, clk_i,
+             rst_ni)
+  `VD_ASSERT(
+      a_exit_for_work_after_rfc,
+      ready_i && quiet_i && own_low && power_q == PowerDown && pending_i && !held && rfc_left_q == '0 |-> exit_shown,
+      clk_i, rst_ni)
+  `VD_ASSERT(a_rfc_wait_only_down, rfc_wait |-> low_o && !self_o, clk_i, rst_ni)
 
   // ===========================================================================
   // Cover points
@@ -382,5 +412,8 @@ module vd_pwr_rank
   `VD_COVER(c_sr_exit_request, own_ack && ack_cmd_i == CmdSrx && !sr_req_i && !sr_en_i, clk_i,
             rst_ni)
   `VD_COVER(c_sr_exit_idle, own_ack && ack_cmd_i == CmdSrx && !sr_req_i && sr_en_i, clk_i, rst_ni)
+  `VD_COVER(c_exit_held_for_rfc, rfc_wait && pending_i && !held, clk_i, rst_ni)
+  `VD_COVER(c_exit_after_rfc_wait, own_ack && ack_cmd_i == CmdPdx && $past(rfc_wait && pending_i),
+            clk_i, rst_ni)
 
 endmodule

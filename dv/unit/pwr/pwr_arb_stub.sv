@@ -68,8 +68,10 @@ module pwr_arb_stub
     t  = cfg_i.timing;
     at = exit_gap(r, cmd == CmdRd);
     unique case (cmd)
+      // A PDE may fall inside tRFC, as the timing tracker allows
       CmdPde: begin
         if (cke[r] != CkeUp) return Never;
+        at = lmax(last_pdx[r] + longint'(t.xp), last_srx[r] + longint'(t.xs));
         at = lmax(at, lmax(last_rd[r] + longint'(t.rdpden), last_wr[r] + longint'(t.wrpden)));
         at = lmax(at, last_rise[r] + longint'(t.cke));
       end

@@ -49,6 +49,7 @@ module pwr_checker
     output int     own_ref_count_o,
     output int     slot_sre_count_o,
     output int     pde_scrub_count_o,
+    output int     rfc_exit_count_o,
     output longint low_cycles_o     [NumRanks],
     output longint self_cycles_o    [NumRanks]
 );
@@ -79,6 +80,10 @@ module pwr_checker
   longint                last_normal[NumRanks];
   longint                last_scrub [NumRanks];
   bit                    own_prior_q[NumRanks];
+  longint                rfc_free   [NumRanks];
+  bit                    pdx_shown_q[NumRanks];
+  bit                    pending_q  [NumRanks];
+  longint                lp_seen;
 
   maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
   longint                 ref_since    [NumRanks];
@@ -100,6 +105,14 @@ module pwr_checker
 
   function automatic bit droppable(input cmd_e cmd);
     return cmd inside {CmdPrea, CmdRef, CmdZqcs, CmdSre, CmdSrx};
+  endfunction
+
+  // Cycles after a REF decision in which work alone shows no PDX, so that
+  // tXP of the PDX ends no later than tRFC
+  function automatic longint rfc_wait();
+    int span;
+    span = (int'(cfg_i.timing.rfc) - int'(cfg_i.timing.xp)) / 4 - 4;
+    return (span > 0) ? longint'(span) : 0;
   endfunction
 
   function automatic int data_cycles(input bit read);
@@ -135,6 +148,9 @@ module pwr_checker
         work_since[r]    = -1;
         exit_since[r]    = -1;
         exit_lp[r]       = 1'b0;
+        rfc_free[r]      = Never;
+        pdx_shown_q[r]   = 1'b0;
+        pending_q[r]     = 1'b0;
         low_cycles_o[r]  = 0;
         self_cycles_o[r] = 0;
       end
@@ -155,6 +171,8 @@ module pwr_checker
       own_ref_count_o   = 0;
       slot_sre_count_o  = 0;
       pde_scrub_count_o = 0;
+      rfc_exit_count_o  = 0;
+      lp_seen           = Never;
       for (int r = 0; r < NumRanks; r++) slot_owed[r] = 1'b0;
     end else begin
       timing_t t;
@@ -164,6 +182,7 @@ module pwr_checker
       bit      own_before[NumRanks];
       t        = cfg_i.timing;
       slot_ref = cfg_i.refresh.ref_en && (cfg_i.timing.refi / 32 != 0);
+      if (lp_req_i || req_dfi_q || lp_ack_i) lp_seen = cycle_i;
 
       for (int r = 0; r < NumRanks; r++) begin
         prior[r]      = cke[r];
@@ -291,6 +310,7 @@ module pwr_checker
           CmdPre:  open_q[r][{pa_issue_i.bg, pa_issue_i.ba}] = 1'b0;
           CmdPrea: open_q[r] = '0;
           CmdRef: begin
+            rfc_free[r] = cycle_i + rfc_wait() + 1;
             if (owed[r] && slot_ref) slot_owed[r] = 1'b1;
             owed[r] = 1'b0;
             if (pa_issue_i.src == SrcMaint && !ref_ack_i[r] && !sys_ack_i[r]) begin
@@ -370,10 +390,35 @@ module pwr_checker
           work_since[r] = -1;
         end
 
-        // Exit time from the unit's own power-down once work is pending
+        // A PDX that work alone brings is shown only once tXP can end
+        // before tRFC of the last REF. Work seen in two cycles and no
+        // low-power handshake close by rule out a PDX that was shown for
+        // self-refresh and held back by the handshake.
+        if (maint_i[r].valid && maint_i[r].cmd == CmdPdx && !pdx_shown_q[r] && own[r] &&
+            prior[r] == CkeDown && pending_i[r] && pending_q[r] && ready_i &&
+            cfg_i.pwr.pd_en[r] && !ref_maint_i[r].valid && !sys_maint_i[r].valid &&
+            !ref_hold_i[r] && !sys_hold_i[r] && cycle_i > lp_seen + 8) begin
+          rule(cycle_i >= rfc_free[r], r, $sformatf(
+               "PDX for work shown %0d cycles before tXP could end inside tRFC",
+               rfc_free[r] - cycle_i
+               ));
+        end
+        // and it is shown as soon as the wait ends
+        if (cycle_i == rfc_free[r] && own[r] && prior[r] == CkeDown && pending_i[r] &&
+            pending_q[r] && ready_i && cfg_i.pwr.pd_en[r] && !ref_hold_i[r] && !sys_hold_i[r] &&
+            cycle_i > lp_seen + 8) begin
+          rule(maint_i[r].valid && maint_i[r].cmd == CmdPdx, r,
+               "no PDX shown for work as the wait after a REF ended");
+        end
+        pdx_shown_q[r] = maint_i[r].valid && maint_i[r].cmd == CmdPdx;
+        pending_q[r]   = pending_i[r];
+
+        // Exit time from the unit's own power-down once work is pending,
+        // counted from the end of the wait after a REF
         if (exit_since[r] >= 0 && exit_now[r]) begin
           int took, bound;
-          took  = int'(cycle_i - exit_since[r]);
+          if (exit_since[r] < rfc_free[r]) rfc_exit_count_o++;
+          took  = int'(cycle_i - lmax(exit_since[r], rfc_free[r]));
           bound = ExitBase + (exit_lp[r] ? LpSettle + lp_wake_max_i + 4 : 0);
           rule(took <= bound, r, $sformatf("power-down exit took %0d cycles, bound %0d", took, bound
                ));

@@ -260,7 +260,7 @@ module tb_pwr;
   // Checker
   // ===========================================================================
   int pde_count, sre_count, lp_count, drop_count, exit_max, exit_lp_max;
-  int own_ref_count, slot_sre_count, pde_scrub_count;
+  int own_ref_count, slot_sre_count, pde_scrub_count, rfc_exit_count;
   longint low_cycles [NumRanks];
   longint self_cycles[NumRanks];
 
@@ -299,6 +299,7 @@ module tb_pwr;
     .own_ref_count_o  (own_ref_count),
     .slot_sre_count_o (slot_sre_count),
     .pde_scrub_count_o(pde_scrub_count),
+    .rfc_exit_count_o (rfc_exit_count),
     .low_cycles_o     (low_cycles),
     .self_cycles_o    (self_cycles)
   );
@@ -366,6 +367,108 @@ module tb_pwr;
       work_gap[r] = cfg.rank_hard[r] ? hard_gap : soft_gap;
     end
   endfunction
+
+  // ===========================================================================
+  // Power-down exit after a REF
+  // ===========================================================================
+  // Every rank may power down with PD_IDLE 0, and the ranks get work after
+  // a slot REF, either before or after the wait that keeps tXP inside tRFC.
+  // Samples that a slot request or a late entry disturbs are not counted.
+  localparam int ExitSlack = 12;
+
+  int rfc_inside_cases;
+  int rfc_after_cases;
+
+  task automatic rfc_exit_cases();
+    pwr_cfg_t p;
+    int       wait_cycles;
+    int       gap_before;
+    p          = cfg.pwr;
+    p.pd_en    = '1;
+    p.pd_idle  = 16'd0;
+    p.sr_en    = '0;
+    p.sr_req   = '0;
+    p.lp_en    = 1'b0;
+    gap_before = ref_gap;
+    update_on  = 1'b0;
+    commit(p, cfg.rank_hard);
+    ref_gap     = 400;
+    wait_cycles = (int'(cfg.timing.rfc) - int'(cfg.timing.xp)) / 4 - 4;
+
+    for (int k = 0; k < 60 && (rfc_inside_cases < 4 || rfc_after_cases < 2); k++) begin
+      int     r;
+      bit     early;
+      int     delay;
+      longint ref_at;
+      longint work_at;
+      longint pdx_at;
+      bit     disturbed;
+
+      // A slot REF of any rank
+      r = -1;
+      while (r < 0) begin
+        @(negedge clk);
+        if (pa_issue.valid && pa_issue.cmd == CmdRef && maint_ack[pa_issue.rank]) begin
+          r = int'(pa_issue.rank);
+        end
+      end
+      ref_at = cycle;
+      early  = (rfc_inside_cases < 4) && (k % 3 != 2 || rfc_after_cases >= 2);
+      delay  = early ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
+      while (cycle < ref_at + delay) @(negedge clk);
+      if (!low[r] || self_refresh[r] || hold[r] !== 1'b1) continue;
+
+      work[r] += 4;
+      work_at   = cycle;
+      disturbed = 1'b0;
+      pdx_at    = -1;
+      while (pdx_at < 0 && cycle < work_at + wait_cycles + 200) begin
+        @(negedge clk);
+        if (ref_maint[r].valid || sys_maint[r].valid || ref_hold[r] || sys_hold[r]) begin
+          disturbed = 1'b1;
+        end
+        if (maint_ack[r] && pa_issue.cmd == CmdPdx) pdx_at = cycle;
+      end
+      if (pdx_at < 0) begin
+        fail($sformatf(
+             "rank %0d: no PDX within %0d cycles of work after a REF", r, wait_cycles + 200));
+        continue;
+      end
+      if (disturbed) continue;
+
+      if (early) begin
+        rfc_inside_cases++;
+        if (pdx_at < ref_at + wait_cycles + 2 || pdx_at > ref_at + wait_cycles + 1 + ExitSlack) begin
+          fail($sformatf(
+               "rank %0d: work %0d cycles after a REF, PDX after %0d cycles, wanted %0d to %0d",
+               r,
+               delay,
+               pdx_at - ref_at,
+               wait_cycles + 2,
+               wait_cycles + 1 + ExitSlack
+               ));
+        end
+      end else begin
+        rfc_after_cases++;
+        if (pdx_at > work_at + ExitSlack) begin
+          fail($sformatf(
+               "rank %0d: work %0d cycles after a REF, PDX %0d cycles after the work",
+               r,
+               delay,
+               pdx_at - work_at
+               ));
+        end
+      end
+      wait (pending[r] == 1'b0);
+    end
+
+    if (rfc_inside_cases < 4)
+      fail($sformatf("only %0d exits with work inside tRFC", rfc_inside_cases));
+    if (rfc_after_cases < 2)
+      fail($sformatf("only %0d exits with work after the REF wait", rfc_after_cases));
+    ref_gap   = gap_before;
+    update_on = 1'b1;
+  endtask
 
   // ===========================================================================
   // Test
@@ -472,9 +575,13 @@ module tb_pwr;
     wait (pending == '0);
     run(3000);
 
+    rfc_exit_cases();
+    run(1000);
+
     if (pde_count == 0) fail("no power-down entry in the whole run");
     if (scrub_cycles == 0) fail("no scrub phase in the whole run");
     if (pde_scrub_count == 0) fail("no power-down entry within PD_IDLE cycles of a scrub read");
+    if (rfc_exit_count == 0) fail("no power-down exit waited for tRFC of a REF");
     if (SelfRefresh && xsdll_seen == 0) fail("no self-refresh exit to time tXSDLL from");
     if (SelfRefresh && soft_ranks != '0 && slot_sre_count == 0) begin
       fail("no self-refresh entry after a REF of a refresh slot");
@@ -496,6 +603,8 @@ module tb_pwr;
              slot_sre_count);
     $display("tb_pwr: %0d power-down entries within PD_IDLE cycles of a scrub read",
              pde_scrub_count);
+    $display("tb_pwr: %0d exits waited for tRFC, directed %0d inside and %0d after the wait",
+             rfc_exit_count, rfc_inside_cases, rfc_after_cases);
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end
