@@ -153,14 +153,33 @@ module vd_soft
   // reserves a shared RMW entry as it is taken.
   localparam int unsigned PortWidth = $clog2(NumPorts);
 
+  // BUILD=min serves the pool in arrival order, so it takes first the lines
+  // that follow the line taken last without a bus turnaround or a row miss:
+  // same direction, and not another row of that line's bank. Two bursts then
+  // reach the pool as blocks instead of line by line. After AheadLines such
+  // lines in a row taken ahead of a waiting line, the waiting lines go
+  // first, which bounds their wait.
+  localparam int unsigned AheadLines = 16;
+  localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
+
   logic ins_valid_q;
   soft_line_t ins_line_q, ins_line_d;
-  logic                 free_one;
-  logic                 free_two;
-  logic                 space;
-  logic [ NumPorts-1:0] pickable;
-  logic [ NumPorts-1:0] grant;
-  logic [PortWidth-1:0] last_port_q;
+  logic                   free_one;
+  logic                   free_two;
+  logic                   space;
+  logic  [  NumPorts-1:0] pickable;
+  logic  [  NumPorts-1:0] grant;
+  logic  [  NumPorts-1:0] follows;
+  logic  [  NumPorts-1:0] passed;
+  logic  [  NumPorts-1:0] offer;
+  logic                   ahead_full;
+  logic  [ PortWidth-1:0] last_port_q;
+  logic  [AheadWidth-1:0] ahead_q;
+  logic                   last_write_q;
+  rank_t                  last_rank_q;
+  bg_t                    last_bg_q;
+  ba_t                    last_ba_q;
+  row_t                   last_row_q;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -171,15 +190,26 @@ module vd_soft
   always_comb begin
     logic found;
     for (int p = 0; p < NumPorts; p++) begin
+      logic bank_hit;
       pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
+      bank_hit    = (req_i[p].rank == last_rank_q) && (req_i[p].bg == last_bg_q)
+                 && (req_i[p].ba == last_ba_q);
+      follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
+                 && !(bank_hit && req_i[p].row != last_row_q);
     end
+    passed = pickable & ~follows;
+
+    if (SoftReorder) offer = pickable;
+    else if (ahead_full && passed != '0) offer = passed;
+    else if (follows != '0) offer = follows;
+    else offer = pickable;
 
     grant = '0;
     found = 1'b0;
     for (int n = 1; n <= NumPorts; n++) begin
       logic [PortWidth-1:0] p;
       p = last_port_q + PortWidth'(n);
-      if (space && pickable[p] && !found) begin
+      if (space && offer[p] && !found) begin
         grant[p] = 1'b1;
         found    = 1'b1;
       end
@@ -209,17 +239,33 @@ module vd_soft
   end
 
   assign req_ready_o = grant;
+  assign ahead_full  = (ahead_q == AheadWidth'(AheadLines));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ins_valid_q <= 1'b0;
-      last_port_q <= '0;
-      rmw_busy_q  <= '0;
+      ins_valid_q  <= 1'b0;
+      last_port_q  <= '0;
+      ahead_q      <= '0;
+      rmw_busy_q   <= '0;
+      last_write_q <= 1'b0;
+      last_rank_q  <= '0;
+      last_bg_q    <= '0;
+      last_ba_q    <= '0;
+      last_row_q   <= '0;
     end else begin
       ins_valid_q <= (grant != '0);
       rmw_busy_q  <= rmw_busy_d;
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
+      end
+      if (grant != '0) begin
+        last_write_q <= ins_line_d.write;
+        last_rank_q <= ins_line_d.rank;
+        last_bg_q <= ins_line_d.bg;
+        last_ba_q <= ins_line_d.ba;
+        last_row_q <= ins_line_d.row;
+        ahead_q <= (!SoftReorder && (grant & follows) != '0 && passed != '0) ?
+                  ahead_q + AheadWidth'(1) : '0;
       end
     end
   end
@@ -555,6 +601,10 @@ module vd_soft
       !(cas_issue_i.valid && cas_issue_i.src == SrcSoft) || !cfg_i.rank_hard[cas_issue_i.rank],
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
+  `VD_ASSERT(a_pass_bounded, ahead_q <= AheadWidth'(AheadLines), clk_i, rst_ni)
+  `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_passed_after_limit,
+             ahead_full && passed != '0 && grant != '0 |-> (grant & passed) != '0, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_out_check
@@ -569,6 +619,14 @@ module vd_soft
   // ===========================================================================
   // Cover points
   // ===========================================================================
+  if (!SoftReorder) begin : g_intake_check
+    `VD_ASSERT(a_follow_first,
+               !ahead_full && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i,
+               rst_ni)
+    `VD_COVER(c_line_passed, (grant & follows) != '0 && passed != '0, clk_i, rst_ni)
+    `VD_COVER(c_pass_limit, ahead_full && (grant & passed) != '0, clk_i, rst_ni)
+  end
+
   if (SoftReorder) begin : g_cover
     `VD_COVER(c_drain_entry, (g_settings.drain_d & ~g_settings.drain_q) != '0, clk_i, rst_ni)
     `VD_COVER(c_drain_exit, g_settings.batching && (g_settings.drain_q & ~g_settings.drain_d) != '0,

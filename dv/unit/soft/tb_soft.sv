@@ -26,6 +26,7 @@ module tb_soft;
   // Regression floors of the stream measurement, well under what each build
   // reaches. FCFS order is not meant to meet the target.
   localparam real StreamFloor = SoftReorder ? 0.55 : 0.20;
+  localparam int unsigned AheadLines = 16;
   localparam int unsigned StreamPorts[2] = '{6, 7};
 
   typedef enum int {
@@ -213,6 +214,8 @@ module tb_soft;
   int unsigned n_prea;
   int unsigned n_noise;
   int unsigned n_back_to_back;
+  int unsigned n_kept_order;
+  int unsigned n_ahead_ends;
   int unsigned max_passes;
   int unsigned last_cas_cycle                    [NumRanks];
   int unsigned busy_spare                        [NumRanks];
@@ -220,6 +223,11 @@ module tb_soft;
   int unsigned window_rd_wr;
   real         util_burst;
   real         util_mixed;
+
+  // intake order: the port and line taken last, lines taken ahead in a row
+  int unsigned intake_last;
+  dram_req_t   intake_line;
+  int unsigned intake_ahead;
 
   // CKE high on every rank once the stream phase starts
   always @(posedge clk) begin
@@ -707,10 +715,63 @@ module tb_soft;
     if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
   endtask
 
+  // Round-robin after the port taken last. BUILD=min takes first the lines
+  // that continue the direction of the last line and need no other row of
+  // its bank, until AheadLines of them in a row went ahead of a waiting line.
+  // Cycles in which a port offers a partial write are not predicted, because
+  // the shared RMW entries can make it unpickable.
+  task automatic check_order();
+    int                granted;
+    int                expected;
+    bit                partial_offered;
+    bit [NumPorts-1:0] follows;
+    bit [NumPorts-1:0] passed;
+    bit [NumPorts-1:0] offer;
+    granted         = -1;
+    expected        = -1;
+    partial_offered = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      bit bank_hit;
+      if (req_valid[p] && req_ready[p]) granted = p;
+      if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
+      bank_hit = req[p].rank == intake_line.rank && req[p].bg == intake_line.bg &&
+          req[p].ba == intake_line.ba;
+      follows[p] = req_valid[p] && req[p].write == intake_line.write &&
+          !(bank_hit && req[p].row != intake_line.row);
+    end
+    if (granted < 0) return;
+
+    passed = req_valid & ~follows;
+    if (SoftReorder) offer = req_valid;
+    else if (intake_ahead >= AheadLines && passed != '0) offer = passed;
+    else if (follows != '0) offer = follows;
+    else offer = req_valid;
+    for (int n = 1; n <= NumPorts && expected < 0; n++) begin
+      int p;
+      p = (int'(intake_last) + n) % NumPorts;
+      if (offer[p]) expected = p;
+    end
+    if (!partial_offered && granted != expected) begin
+      fail($sformatf(
+           "port %0d taken, port %0d expected after port %0d", granted, expected, intake_last));
+    end
+
+    if (!SoftReorder && follows[granted] && passed != '0) begin
+      n_kept_order++;
+      intake_ahead++;
+    end else begin
+      if (!SoftReorder && intake_ahead >= AheadLines && passed[granted]) n_ahead_ends++;
+      intake_ahead = 0;
+    end
+    intake_last = granted;
+    intake_line = req[granted];
+  endtask
+
   task automatic check_intake();
     int unsigned partials;
     partials = 0;
     foreach (inflight[s]) if (inflight[s].partial) partials++;
+    check_order();
 
     for (int p = 0; p < NumPorts; p++) begin
       line_rec_t       rec;
@@ -825,9 +886,12 @@ module tb_soft;
         view_pa[r][k]  = '0;
       end
     end
-    prev_cas = '0;
-    prev_pa  = '0;
-    cycle    = 0;
+    prev_cas     = '0;
+    prev_pa      = '0;
+    cycle        = 0;
+    intake_last  = 0;
+    intake_line  = '0;
+    intake_ahead = 0;
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1137,6 +1201,11 @@ module tb_soft;
     $display("tb_soft: %0d back-to-back CAS pairs in the stream phases, target %0.2f of peak",
              n_back_to_back, StreamTarget);
     if (n_back_to_back == 0) fail("no back-to-back CAS from one rank in the stream phases");
+    $display("tb_soft: %0d lines taken ahead of a waiting line, %0d waits ended after %0d",
+             n_kept_order, n_ahead_ends, AheadLines);
+    if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
+      fail("no line taken ahead of a waiting line, or no such run ended at its length");
+    end
     if (util_burst < StreamFloor || util_mixed < StreamFloor) begin
       fail($sformatf("stream utilization under the regression floor %0.2f", StreamFloor));
     end
