@@ -2125,6 +2125,17 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
        rank 3. Utilization is the number of rank-3 bursts over a window of
        at least 2000 cycles.
 
+Under bursts the device timing bounds the residency of target 3. In
+``target3_burst`` each soft port posts one 1 KiB INCR burst every 352
+cycles, and the map of the test places the 16 lines of a burst in one bank.
+From PDX to PDE a pair of bursts then needs at least 40 cycles for two reads
+in two banks, 46 for two writes in two banks, 77 for a read and a write, and
+71 to 83 for two bursts in one bank, with tCCD_L, the bus turnaround, tXP and
+tRDPDEN or tWRPDEN of tim/ddr4_3200.svh. Drawn as the test draws them, this
+is about 65 of the 352 cycles on average, which caps the residency near
+81.5 percent. The target is therefore missed under this pattern in both
+builds.
+
 13.1 Data register loads
 ------------------------
 
@@ -2466,7 +2477,21 @@ REF of rank r in cycle f.
   The PDE does not wait for tRFC to end, so with PD_IDLE already elapsed it
   falls inside tRFC. It is never within tZQCS after a ZQCS, tXS after an SRX
   or tMOD after an MRS of the rank.
-- A PDX may follow that PDE after tCKE, also inside tRFC.
+- A PDX may follow that PDE after tCKE, also inside tRFC, when a refresh
+  or update slot, the init player or a commit asks for a command of rank r,
+  or PD_EN[r] is cleared.
+- A PDX that only serves work of rank r waits until its tXP can end before
+  tRFC does. It is shown no earlier than cycle f + N_rfc + 1 and, with the
+  work still pending, in that cycle, where
+
+  ::
+
+     N_rfc = floor((tRFC - tXP) / 4) - 4,   or 0 when this is negative
+
+  (133 cycles at DDR4-3200). Decided in cycle f + N_rfc + 2, the earliest,
+  the PDX is on the DFI at most 4 N_rfc + 11 nCK after the REF, and its tXP
+  ends at least 5 nCK before tRFC. Every other command of the rank waits for
+  tRFC anyway, so the wait delays none of them.
 - Every other command of rank r is at least tRFC after the REF and, after a
   PDX, at least tXP after the PDX.
 - No SRE of rank r is within tRFC after the REF.
@@ -2832,7 +2857,8 @@ BUILD=min serves each soft rank in arrival order from the same pool
 
 The address maps of the soft ports offer their lines to the pool, which
 takes at most one line per cycle, round-robin over the soft ports with a line
-waiting, starting after the port it took last. A line is taken only when the
+waiting, starting after the port it took last. BUILD=min narrows the ports it
+chooses from (section 16.4). A line is taken only when the
 pool has a free entry for it besides the line taken in the previous cycle. A
 partial write is taken only when one of the shared RMW entries 8 to 15 is
 free, and it holds that entry until its write is decided or withdrawn, so
@@ -2942,6 +2968,18 @@ no CAS of a younger line is decided between the RMW read and the write of a
 partial write. The second oldest line of a rank may open its row while the
 oldest waits, when the two are in different banks. The SOFT register has no
 effect.
+
+Because the pool is served in arrival order, BUILD=min takes first the
+lines that follow the line it took last. A waiting line follows when it has
+the same direction and does not need another row in the bank of that line.
+The pool chooses round-robin among the ports whose line follows, and among
+all waiting ports only when no line follows. Two bursts posted together then
+reach the pool as blocks, not line by line with a turnaround or a row miss
+between lines. After 16 lines in a row taken while a line that does not
+follow was waiting, the next line is taken round-robin from the waiting lines
+that do not follow, so every waiting line is taken within 17 lines per other
+soft port. Accesses to one line keep the order in which they reach the pool,
+so section 16.5 applies unchanged.
 
 16.5 Ordering at the ports
 --------------------------
