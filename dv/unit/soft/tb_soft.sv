@@ -163,6 +163,8 @@ module tb_soft;
   phase_e      phase;
   bit          traffic_on;
   dram_req_t   script                            [       $];
+  dram_req_t   port_script                       [NumPorts]             [       $];
+  int          intake_log                        [       $];
 
   // settings of the current phase
   bit          soft_port                         [NumPorts];
@@ -497,6 +499,10 @@ module tb_soft;
           req[p]       = script.pop_front();
           req_valid[p] = 1'b1;
         end
+        if (!req_valid[p] && port_script[p].size() > 0) begin
+          req[p]       = port_script[p].pop_front();
+          req_valid[p] = 1'b1;
+        end
         if (!req_valid[p] && soft_port[p] && traffic_on && pick(99) < req_rate) begin
           if (make_line(p, r)) begin
             req[p]       = r;
@@ -765,6 +771,7 @@ module tb_soft;
     end
     intake_last = granted;
     intake_line = req[granted];
+    intake_log.push_back(granted);
   endtask
 
   task automatic check_intake();
@@ -1125,6 +1132,77 @@ module tb_soft;
     drain();
   endtask
 
+  // Intake order of two soft ports with lines waiting at once, the pool
+  // stalled. A read burst and a write burst to two rows of one bank arrive as
+  // blocks in BUILD=min and line by line otherwise. Reads that all follow
+  // each other go 16 ahead of a waiting write in BUILD=min, then the write.
+  function automatic dram_req_t port_line(input int unsigned p, input bit write,
+                                          input int unsigned row, input int unsigned col);
+    dram_req_t r;
+    int        free[$];
+    r = '0;
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[p][write][s]) free.push_back(s);
+    r.write                     = write;
+    r.port                      = port_t'(p);
+    r.slot                      = slot_t'(free[0]);
+    r.rank                      = 2'd3;
+    r.row                       = row_t'(row);
+    r.col                       = lcol_t'(col);
+    slot_busy[p][write][r.slot] = 1'b1;
+    return r;
+  endfunction
+
+  task automatic intake_case(input string name, input int unsigned reads, input int unsigned writes,
+                             input int unsigned want_switches, input int unsigned want_write_at);
+    int unsigned waited;
+    int unsigned switches;
+    int          write_at;
+
+    directed_start('{age_cap: 8'd0, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
+    soft_stall = 1'b1;
+    intake_log.delete();
+    for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
+    for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
+
+    waited = 0;
+    while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    switches = 0;
+    write_at = -1;
+    foreach (intake_log[i]) begin
+      if (i > 0 && intake_log[i] != intake_log[i-1]) switches++;
+      if (intake_log[i] == 7 && write_at < 0) write_at = i + 1;
+    end
+    if (intake_log.size() != reads + writes) begin
+      fail($sformatf("%s: %0d of %0d lines taken", name, intake_log.size(), reads + writes));
+    end else if (switches != want_switches || (want_write_at > 0 && write_at != want_write_at))
+    begin
+      fail($sformatf(
+           "%s: %0d port changes and the first write %0d, wanted %0d and %0d",
+           name,
+           switches,
+           write_at,
+           want_switches,
+           want_write_at
+           ));
+    end else begin
+      $display("tb_soft: intake %s, %0d port changes, first write taken as line %0d", name,
+               switches, write_at);
+    end
+    @(negedge clk);
+    soft_stall = 1'b0;
+    drain();
+  endtask
+
+  task automatic intake_phase();
+    // Twelve reads of row 5 and twelve writes of row 9 in one bank
+    intake_case("two bursts", 12, 12, SoftReorder ? 23 : 1, 0);
+    // Twenty reads that follow each other and one write
+    intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
+  endtask
+
   // Without batching nothing is held. The stub keeps a write's bank closed,
   // and a younger read of another bank group must still take its CAS.
   task automatic no_hold_phase();
@@ -1185,6 +1263,8 @@ module tb_soft;
     end
     n_lines = 0;
     if (SoftReorder) no_hold_phase();
+    n_lines = 0;
+    intake_phase();
     n_lines = 0;
 
     random_phase();
