@@ -89,17 +89,20 @@ module vd_pwr
   // ===========================================================================
   // Exit wait after a REF
   // ===========================================================================
-  // A rank put down inside tRFC leaves for work only once tXP ends before
-  // tRFC does. Four cycles cover the show, the decision, its phase and the
-  // release of the hold.
+  // A soft rank put down inside tRFC leaves for work only once tXP, taken as
+  // at least 7 nCK, can still end before tRFC. Six cycles cover the show,
+  // the decision, up to three cycles lost in level 2 and the phase. A commit
+  // that changes the wait clears the counts, so no count outlives its tXP.
   logic [7:0] rfc_wait_d;
   logic [7:0] rfc_wait_q;
+  logic       rfc_clear;
 
   always_comb begin
+    logic [9:0] exit_nck;
     logic [7:0] span;
-    span       = (cfg_i.timing.rfc > 10'(cfg_i.timing.xp)) ?
-                 8'((cfg_i.timing.rfc - 10'(cfg_i.timing.xp)) >> 2) : '0;
-    rfc_wait_d = (span > 8'd4) ? span - 8'd4 : '0;
+    exit_nck   = (cfg_i.timing.xp > 8'd7) ? 10'(cfg_i.timing.xp) : 10'd7;
+    span       = (cfg_i.timing.rfc > exit_nck) ? 8'((cfg_i.timing.rfc - exit_nck) >> 2) : '0;
+    rfc_wait_d = (span > 8'd6) ? span - 8'd6 : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -109,6 +112,8 @@ module vd_pwr
       rfc_wait_q <= rfc_wait_d;
     end
   end
+
+  assign rfc_clear = (rfc_wait_d != rfc_wait_q);
 
   // ===========================================================================
   // Ranks
@@ -133,6 +138,8 @@ module vd_pwr
       .sr_idle_i   (cfg_i.pwr.sr_idle),
       .xsdll_i     (cfg_i.timing.xsdll),
       .rfc_wait_i  (rfc_wait_q),
+      .rfc_clear_i (rfc_clear),
+      .soft_i      (!cfg_i.rank_hard[r]),
       .ref_maint_i (ref_maint_i[r]),
       .ref_hold_i  (ref_hold_i[r]),
       .ref_ack_o   (ref_ack_o[r]),

@@ -20,6 +20,8 @@ module vd_pwr_rank
     input logic [19:0] sr_idle_i,
     input logic [10:0] xsdll_i,
     input logic [ 7:0] rfc_wait_i,
+    input logic        rfc_clear_i,
+    input logic        soft_i,
 
     // Requests passed on to the arbiter
     input  maint_req_t ref_maint_i,
@@ -117,6 +119,11 @@ module vd_pwr_rank
   logic              need;
   logic              stay;
   logic              rfc_wait;
+  logic              rfc_held;
+  logic              entering;
+  logic              rfc_enter;
+  logic              wake_other;
+  logic              wake_next;
   logic              wake;
   logic              held;
 
@@ -148,13 +155,23 @@ module vd_pwr_rank
   // Work and settings do not end a low state while another unit holds the
   // rank. The update slot may have handed the DFI to the PHY, and the rank
   // could not be served before the hold ends anyway.
-  assign held     = ref_hold_i || sys_hold_i;
+  assign held       = ref_hold_i || sys_hold_i;
 
-  // Work alone does not end the unit's own power-down while tRFC of the
+  // Work alone does not end a soft rank's own power-down while tRFC of the
   // rank's last REF still has more than tXP to run. The PDX then lands
   // just before tRFC ends, so the rank stays down for nothing it could use.
-  assign rfc_wait = own_low && (power_q == PowerDown) && (rfc_left_q != '0);
-  assign wake     = !ready_i || need || (((pending_i && !rfc_wait) || !stay) && !held);
+  // Hard ranks keep their exit as the latency bound assumes it.
+  assign rfc_wait   = soft_i && own_low && (power_q == PowerDown) && (rfc_left_q != '0);
+  assign rfc_held   = rfc_wait && pending_i && !held;
+  assign wake_other = !ready_i || need || (!stay && !held);
+  assign wake       = wake_other || (pending_i && !rfc_wait && !held);
+
+  // Work seen in the cycle in which the rank's own PDE is decided counts as
+  // work in power-down. Only the target takes this, because the decision
+  // comes late in the cycle.
+  assign entering   = maint_ack_i && (ack_cmd_i == CmdPde) && (shown_q == ShownOwn);
+  assign rfc_enter  = entering && soft_i && (rfc_left_q != '0);
+  assign wake_next  = wake_other || (pending_i && !rfc_wait && !rfc_enter && !held);
 
   // ===========================================================================
   // Request shown to the arbiter
@@ -207,8 +224,10 @@ module vd_pwr_rank
     end
   end
 
-  // Nothing goes to the arbiter while the low-power handshake runs
-  assign want_o  = show.valid;
+  // Nothing goes to the arbiter while the low-power handshake runs. Work
+  // held back after a REF still ends the handshake, so the PHY is awake by
+  // the time the PDX may go.
+  assign want_o  = show.valid || rfc_held;
   assign maint_o = quiet_i ? show : '0;
   assign shown_d = quiet_i ? show_src : ShownNone;
 
@@ -277,7 +296,7 @@ module vd_pwr_rank
     if (act_i) closed_d = 1'b0;
 
     target_d = target_q;
-    if (wake) begin
+    if (wake_next) begin
       target_d = TargetUp;
     end else if (entry_ok && self_due) begin
       target_d = TargetSelf;
@@ -326,6 +345,8 @@ module vd_pwr_rank
   // Loaded at every REF of the rank, whoever asked for it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      rfc_left_q <= '0;
+    end else if (rfc_clear_i) begin
       rfc_left_q <= '0;
     end else if (maint_ack_i && ack_cmd_i == CmdRef) begin
       rfc_left_q <= rfc_wait_i;
@@ -399,6 +420,8 @@ module vd_pwr_rank
       ready_i && quiet_i && own_low && power_q == PowerDown && pending_i && !held && rfc_left_q == '0 |-> exit_shown,
       clk_i, rst_ni)
   `VD_ASSERT(a_rfc_wait_only_down, rfc_wait |-> low_o && !self_o, clk_i, rst_ni)
+  `VD_ASSERT(a_rfc_wait_soft, rfc_wait |-> soft_i, clk_i, rst_ni)
+  `VD_ASSERT(a_rfc_held_wants, rfc_held |-> want_o, clk_i, rst_ni)
 
   // ===========================================================================
   // Cover points

@@ -81,8 +81,11 @@ module pwr_checker
   longint                last_scrub [NumRanks];
   bit                    own_prior_q[NumRanks];
   longint                rfc_free   [NumRanks];
+  longint                ref_nck    [NumRanks];
+  longint                held_since [NumRanks];
   bit                    pdx_shown_q[NumRanks];
   bit                    pending_q  [NumRanks];
+  bit                    pending_qq [NumRanks];
   longint                lp_seen;
 
   maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
@@ -107,12 +110,20 @@ module pwr_checker
     return cmd inside {CmdPrea, CmdRef, CmdZqcs, CmdSre, CmdSrx};
   endfunction
 
-  // Cycles after a REF decision in which work alone shows no PDX, so that
-  // tXP of the PDX ends no later than tRFC
+  // Cycles after a REF decision of a soft rank in which work alone shows no
+  // PDX, so that tXP of the PDX ends no later than tRFC even when level 2
+  // holds the PDX for three cycles
   function automatic longint rfc_wait();
+    int exit_nck;
     int span;
-    span = (int'(cfg_i.timing.rfc) - int'(cfg_i.timing.xp)) / 4 - 4;
+    exit_nck = (int'(cfg_i.timing.xp) > 7) ? int'(cfg_i.timing.xp) : 7;
+    span     = (int'(cfg_i.timing.rfc) - exit_nck) / 4 - 6;
     return (span > 0) ? longint'(span) : 0;
+  endfunction
+
+  // End of the wait for a rank that is soft now, whatever its role at the REF
+  function automatic longint free_at(input int r);
+    return cfg_i.rank_hard[r] ? Never : rfc_free[r];
   endfunction
 
   function automatic int data_cycles(input bit read);
@@ -149,8 +160,11 @@ module pwr_checker
         exit_since[r]    = -1;
         exit_lp[r]       = 1'b0;
         rfc_free[r]      = Never;
+        ref_nck[r]       = Never;
+        held_since[r]    = -1;
         pdx_shown_q[r]   = 1'b0;
         pending_q[r]     = 1'b0;
+        pending_qq[r]    = 1'b0;
         low_cycles_o[r]  = 0;
         self_cycles_o[r] = 0;
       end
@@ -311,6 +325,7 @@ module pwr_checker
           CmdPrea: open_q[r] = '0;
           CmdRef: begin
             rfc_free[r] = cycle_i + rfc_wait() + 1;
+            ref_nck[r]  = nck;
             if (owed[r] && slot_ref) slot_owed[r] = 1'b1;
             owed[r] = 1'b0;
             if (pa_issue_i.src == SrcMaint && !ref_ack_i[r] && !sys_ack_i[r]) begin
@@ -391,34 +406,57 @@ module pwr_checker
         end
 
         // A PDX that work alone brings is shown only once tXP can end
-        // before tRFC of the last REF. Work seen in two cycles and no
-        // low-power handshake close by rule out a PDX that was shown for
-        // self-refresh and held back by the handshake.
+        // before tRFC of the last REF. Work seen in three cycles, which the
+        // unit sees in two, and no low-power handshake close by rule out a
+        // PDX shown for a self-refresh entry.
         if (maint_i[r].valid && maint_i[r].cmd == CmdPdx && !pdx_shown_q[r] && own[r] &&
-            prior[r] == CkeDown && pending_i[r] && pending_q[r] && ready_i &&
+            prior[r] == CkeDown && pending_i[r] && pending_q[r] && pending_qq[r] && ready_i &&
             cfg_i.pwr.pd_en[r] && !ref_maint_i[r].valid && !sys_maint_i[r].valid &&
             !ref_hold_i[r] && !sys_hold_i[r] && cycle_i > lp_seen + 8) begin
-          rule(cycle_i >= rfc_free[r], r, $sformatf(
-               "PDX for work shown %0d cycles before tXP could end inside tRFC",
-               rfc_free[r] - cycle_i
-               ));
+          rule(
+              cycle_i >= free_at(r), r, $sformatf(
+              "PDX for work shown %0d cycles before tXP could end inside tRFC", free_at(r) - cycle_i
+              ));
         end
         // and it is shown as soon as the wait ends
-        if (cycle_i == rfc_free[r] && own[r] && prior[r] == CkeDown && pending_i[r] &&
-            pending_q[r] && ready_i && cfg_i.pwr.pd_en[r] && !ref_hold_i[r] && !sys_hold_i[r] &&
-            cycle_i > lp_seen + 8) begin
+        if (cycle_i == free_at(
+                r
+            ) && own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && ready_i &&
+                cfg_i.pwr.pd_en[r] && !ref_hold_i[r] && !sys_hold_i[r] &&
+                cycle_i > lp_seen + 8) begin
           rule(maint_i[r].valid && maint_i[r].cmd == CmdPdx, r,
                "no PDX shown for work as the wait after a REF ended");
         end
         pdx_shown_q[r] = maint_i[r].valid && maint_i[r].cmd == CmdPdx;
+        pending_qq[r]  = pending_q[r];
         pending_q[r]   = pending_i[r];
 
+        // Work held back by the wait ends the DFI low-power handshake
+        if (own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && cycle_i < free_at(
+                r
+            ) && !ref_hold_i[r] && !sys_hold_i[r]) begin
+          if (held_since[r] < 0) held_since[r] = cycle_i;
+          rule(!(lp_req_i && cycle_i - held_since[r] >= 4), r,
+               "low-power request still up for work held back after a REF");
+        end else begin
+          held_since[r] = -1;
+        end
+
         // Exit time from the unit's own power-down once work is pending,
-        // counted from the end of the wait after a REF
+        // counted from the end of the wait after a REF. A PDX that the wait
+        // held back, without a low-power exit, ends tXP by the end of tRFC.
         if (exit_since[r] >= 0 && exit_now[r]) begin
           int took, bound;
-          if (exit_since[r] < rfc_free[r]) rfc_exit_count_o++;
-          took  = int'(cycle_i - lmax(exit_since[r], rfc_free[r]));
+          if (exit_since[r] < free_at(r)) begin
+            rfc_exit_count_o++;
+            if (!exit_lp[r]) begin
+              rule(last_pdx[r] + longint'(t.xp) <= ref_nck[r] + longint'(t.rfc), r, $sformatf(
+                   "deferred PDX ends tXP %0d nCK after tRFC",
+                   last_pdx[r] + longint'(t.xp) - ref_nck[r] - longint'(t.rfc)
+                   ));
+            end
+          end
+          took  = int'(cycle_i - lmax(exit_since[r], free_at(r)));
           bound = ExitBase + (exit_lp[r] ? LpSettle + lp_wake_max_i + 4 : 0);
           rule(took <= bound, r, $sformatf("power-down exit took %0d cycles, bound %0d", took, bound
                ));

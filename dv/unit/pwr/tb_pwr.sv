@@ -371,52 +371,77 @@ module tb_pwr;
   // ===========================================================================
   // Power-down exit after a REF
   // ===========================================================================
-  // Every rank may power down with PD_IDLE 0, and the ranks get work after
-  // a slot REF, either before or after the wait that keeps tXP inside tRFC.
-  // Samples that a slot request or a late entry disturbs are not counted.
+  // Every rank may power down with PD_IDLE 0, and ranks get work after a
+  // slot REF, before or after the wait that keeps tXP of a soft rank's PDX
+  // inside tRFC. A hard rank leaves at once. The cases run with and without
+  // DFI low power. Samples that a slot request or a late entry disturbs are
+  // not counted.
   localparam int ExitSlack = 12;
+  localparam int LpExitCycles = 8;
 
-  int rfc_inside_cases;
+  int rfc_early_cases;
   int rfc_after_cases;
+  int rfc_hard_cases;
 
-  task automatic rfc_exit_cases();
-    pwr_cfg_t p;
-    int       wait_cycles;
-    int       gap_before;
+  task automatic rfc_exit_cases(input bit lp);
+    pwr_cfg_t                p;
+    logic     [NumRanks-1:0] hard;
+    int                      wait_cycles;
+    int                      exit_nck;
+    int                      gap_before;
+    int                      early;
+    int                      after;
     p          = cfg.pwr;
     p.pd_en    = '1;
     p.pd_idle  = 16'd0;
     p.sr_en    = '0;
     p.sr_req   = '0;
-    p.lp_en    = 1'b0;
+    p.lp_en    = lp;
     gap_before = ref_gap;
-    update_on  = 1'b0;
-    commit(p, cfg.rank_hard);
+    hard       = cfg.rank_hard;
+    if (hard == '1) hard[$urandom_range(0, NumRanks-1)] = 1'b0;
+    commit(p, hard);
+    update_on   = 1'b0;
     ref_gap     = 400;
-    wait_cycles = (int'(cfg.timing.rfc) - int'(cfg.timing.xp)) / 4 - 4;
+    exit_nck    = (int'(cfg.timing.xp) > 7) ? int'(cfg.timing.xp) : 7;
+    wait_cycles = (int'(cfg.timing.rfc) - exit_nck) / 4 - 6;
+    early       = 0;
+    after       = 0;
 
-    for (int k = 0; k < 60 && (rfc_inside_cases < 4 || rfc_after_cases < 2); k++) begin
+    for (int k = 0; k < 80 && (early < 4 || after < 2); k++) begin
       int     r;
-      bit     early;
+      bit     soft_rank;
+      bit     before_end;
       int     delay;
       longint ref_at;
+      int     ref_phase;
       longint work_at;
       longint pdx_at;
+      int     pdx_phase;
       bit     disturbed;
+      int     slack;
 
       // A slot REF of any rank
       r = -1;
       while (r < 0) begin
         @(negedge clk);
         if (pa_issue.valid && pa_issue.cmd == CmdRef && maint_ack[pa_issue.rank]) begin
-          r = int'(pa_issue.rank);
+          r         = int'(pa_issue.rank);
+          ref_phase = int'(pa_issue.phase);
         end
       end
-      ref_at = cycle;
-      early  = (rfc_inside_cases < 4) && (k % 3 != 2 || rfc_after_cases >= 2);
-      delay  = early ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
-      while (cycle < ref_at + delay) @(negedge clk);
-      if (!low[r] || self_refresh[r] || hold[r] !== 1'b1) continue;
+      ref_at     = cycle;
+      soft_rank  = !cfg.rank_hard[r];
+      before_end = !soft_rank || early < 4 && (k % 3 != 2 || after >= 2);
+      delay      = before_end ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
+      disturbed  = 1'b0;
+      while (cycle < ref_at + delay) begin
+        @(negedge clk);
+        if (sys_maint[r].valid || pa_issue.valid && maint_ack[r] && pa_issue.cmd == CmdRef) begin
+          disturbed = 1'b1;
+        end
+      end
+      if (disturbed || !low[r] || self_refresh[r] || hold[r] !== 1'b1) continue;
 
       work[r] += 4;
       work_at   = cycle;
@@ -427,7 +452,10 @@ module tb_pwr;
         if (ref_maint[r].valid || sys_maint[r].valid || ref_hold[r] || sys_hold[r]) begin
           disturbed = 1'b1;
         end
-        if (maint_ack[r] && pa_issue.cmd == CmdPdx) pdx_at = cycle;
+        if (maint_ack[r] && pa_issue.cmd == CmdPdx) begin
+          pdx_at    = cycle;
+          pdx_phase = int'(pa_issue.phase);
+        end
       end
       if (pdx_at < 0) begin
         fail($sformatf(
@@ -436,8 +464,20 @@ module tb_pwr;
       end
       if (disturbed) continue;
 
-      if (early) begin
-        rfc_inside_cases++;
+      slack = ExitSlack + (lp ? LpExitCycles + wake_max : 0);
+      if (!soft_rank) begin
+        rfc_hard_cases++;
+        if (pdx_at > work_at + slack) begin
+          fail($sformatf(
+               "hard rank %0d: work %0d cycles after a REF, PDX %0d cycles after it",
+               r,
+               delay,
+               pdx_at - work_at
+               ));
+        end
+      end else if (before_end) begin
+        early++;
+        rfc_early_cases++;
         if (pdx_at < ref_at + wait_cycles + 2 || pdx_at > ref_at + wait_cycles + 1 + ExitSlack) begin
           fail($sformatf(
                "rank %0d: work %0d cycles after a REF, PDX after %0d cycles, wanted %0d to %0d",
@@ -448,9 +488,19 @@ module tb_pwr;
                wait_cycles + 1 + ExitSlack
                ));
         end
+        if (4 * pdx_at + pdx_phase + int'(cfg.timing.xp) >
+            4 * ref_at + ref_phase + int'(cfg.timing.rfc)) begin
+          fail($sformatf(
+               "rank %0d: tXP of the deferred PDX ends %0d nCK after tRFC",
+               r,
+               4 * (pdx_at - ref_at) + pdx_phase - ref_phase + int'(cfg.timing.xp) -
+                         int'(cfg.timing.rfc)
+               ));
+        end
       end else begin
+        after++;
         rfc_after_cases++;
-        if (pdx_at > work_at + ExitSlack) begin
+        if (pdx_at > work_at + slack) begin
           fail($sformatf(
                "rank %0d: work %0d cycles after a REF, PDX %0d cycles after the work",
                r,
@@ -462,10 +512,8 @@ module tb_pwr;
       wait (pending[r] == 1'b0);
     end
 
-    if (rfc_inside_cases < 4)
-      fail($sformatf("only %0d exits with work inside tRFC", rfc_inside_cases));
-    if (rfc_after_cases < 2)
-      fail($sformatf("only %0d exits with work after the REF wait", rfc_after_cases));
+    if (early < 4) fail($sformatf("only %0d soft exits with work inside tRFC", early));
+    if (after < 2) fail($sformatf("only %0d soft exits with work after the REF wait", after));
     ref_gap   = gap_before;
     update_on = 1'b1;
   endtask
@@ -575,7 +623,8 @@ module tb_pwr;
     wait (pending == '0);
     run(3000);
 
-    rfc_exit_cases();
+    rfc_exit_cases(1'b0);
+    rfc_exit_cases(1'b1);
     run(1000);
 
     if (pde_count == 0) fail("no power-down entry in the whole run");
@@ -604,7 +653,11 @@ module tb_pwr;
     $display("tb_pwr: %0d power-down entries within PD_IDLE cycles of a scrub read",
              pde_scrub_count);
     $display("tb_pwr: %0d exits waited for tRFC, directed %0d inside and %0d after the wait",
-             rfc_exit_count, rfc_inside_cases, rfc_after_cases);
+             rfc_exit_count, rfc_early_cases, rfc_after_cases);
+    $display("tb_pwr: %0d directed exits of hard ranks after a REF", rfc_hard_cases);
+    if (cfg.rank_hard != '0 && rfc_hard_cases == 0) begin
+      fail("no directed exit of a hard rank after a REF");
+    end
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end
