@@ -415,3 +415,65 @@ update slot.
        for the full tXSDLL.
      - unit_ref
 
+6 Power-down entry review
+=========================
+
+The power-down change was reviewed before it landed by working cycle cases
+through it: a soft rank that powers down inside tRFC of its REF keeps its
+PDX for work until tXP can still end before tRFC. The review read the
+power unit, the low-power handshake, level 2 of the arbiter and the timing
+tracker, and ran the unit bench with added prints, with and without DFI low
+power. It found the faults below, each fixed before the change landed. The
+cases worked without a finding included the smallest and largest tRFC and
+tXP the fields allow, a REF in each phase, REFs pulled in close together, a
+refresh request, a self-refresh entry or a cleared PD_EN during the wait, a
+commit that changes tRFC, and the slot REFs of hard ranks.
+
+.. list-table:: Power-down entry review
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Item
+     - Finding
+     - Resolution
+   * - Exit deferral, DFI low power
+     - With LP_EN set and every rank low, work held back by the deferral
+       showed no request, so the DFI low-power request stayed up until the
+       count ended. The PDX then waited for the PHY's wakeup, and the first
+       command came up to 48 nCK after tRFC of the REF.
+     - A deferred exit counts as a wanted request for the low-power
+       handshake, which then ends on the work as before. The directed case
+       also runs with LP_EN set.
+   * - Exit deferral, length
+     - N = floor((tRFC - tXP) / 4) - 4 assumed that the PDX is decided in
+       the cycle after it is shown. Level 2 can hold it for three more
+       cycles, and tXP then ended up to 3 nCK after tRFC at DDR4-3200.
+     - N = floor((tRFC - max(tXP, 7)) / 4) - 6, 131 at DDR4-3200. The bench
+       checks in nCK that every deferred PDX plus tXP ends by REF + tRFC.
+   * - Exit deferral, commit
+     - A commit that raised tXP while the count ran let the PDX take the new
+       tXP after a wait sized with the old one.
+     - The count is cleared when the registered wait changes, which happens
+       only at a commit.
+   * - Exit deferral, hard ranks
+     - After a REF of the init table a hard rank deferred its exit too, which
+       the exit term of section 12.5 does not describe.
+     - The deferral applies to soft ranks only.
+   * - Exit deferral, unit bench
+     - The directed case switched update slots off before its commit, and
+       the commit could wait for an update slot's self-refresh, so
+       unit_pwr seed 3 stopped on the watchdog.
+     - The commit runs before update slots are switched off.
+   * - Power-down text
+     - The new text of section 14.4 bounds only the earliest decision of the
+       deferred PDX and says that the deferral delays no command. Section
+       14.6 does not mention the deferral.
+     - Section 14.4 gives N_rfc with the level 2 wait and the bound for the
+       latest PDX. Section 14.6 states that a deferred exit ends the
+       low-power request.
+   * - BUILD=min intake order
+     - The branch also changes the intake of the BUILD=min pool (lines that
+       follow the last taken line go first, bounded by 16 passes), with text
+       in section 16.4. It changes the arrival order that FCFS serves and
+       the fairness bound of the pool, and was not reviewed here.
+     - Open. The change needs its own review.

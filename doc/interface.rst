@@ -2477,21 +2477,27 @@ REF of rank r in cycle f.
   The PDE does not wait for tRFC to end, so with PD_IDLE already elapsed it
   falls inside tRFC. It is never within tZQCS after a ZQCS, tXS after an SRX
   or tMOD after an MRS of the rank.
-- A PDX may follow that PDE after tCKE, also inside tRFC, when a refresh
-  or update slot, the init player or a commit asks for a command of rank r,
-  or PD_EN[r] is cleared.
-- A PDX that only serves work of rank r waits until its tXP can end before
-  tRFC does. It is shown no earlier than cycle f + N_rfc + 1 and, with the
-  work still pending, in that cycle, where
+- A PDX may follow that PDE after tCKE, also inside tRFC, except as the
+  next rule gives.
+- On a soft rank, a PDX that only serves work of the rank waits until its
+  tXP can still end before tRFC does. This holds for work that reaches the
+  rank in power-down, or in the cycle in which its PDE is decided. The PDX
+  is shown no earlier than cycle f + N_rfc + 1 and, with the work still
+  pending, in that cycle, where
 
   ::
 
-     N_rfc = floor((tRFC - tXP) / 4) - 4,   or 0 when this is negative
+     N_rfc = floor((tRFC - max(tXP, 7)) / 4) - 6,   or 0 when negative
 
-  (133 cycles at DDR4-3200). Decided in cycle f + N_rfc + 2, the earliest,
-  the PDX is on the DFI at most 4 N_rfc + 11 nCK after the REF, and its tXP
-  ends at least 5 nCK before tRFC. Every other command of the rank waits for
-  tRFC anyway, so the wait delays none of them.
+  (131 cycles at DDR4-3200). Level 2 decides it at most three cycles after
+  the first cycle in which it could (section 12.3), so it is on the DFI at
+  most 4 N_rfc + 21 nCK after the REF, and its tXP ends at least 3 nCK
+  before tRFC. Every other command of the rank waits for tRFC anyway, so
+  the wait delays none of them. A PDX for a refresh or update slot, the
+  init player, a commit, a self-refresh entry or a cleared PD_EN[r] does not
+  wait. Work held back in this way ends the DFI low-power request as a shown
+  PDX does (section 14.6). A commit that changes N_rfc ends the wait. Hard
+  ranks leave at once, as section 12.5 assumes.
 - Every other command of rank r is at least tRFC after the REF and, after a
   PDX, at least tXP after the PDX.
 - No SRE of rank r is within tRFC after the REF.
@@ -2562,7 +2568,8 @@ On the DFI the request rises no earlier than D_lp cycles after the last PDE
 or SRE. dfi_lp_ctrl_wakeup carries LP_WAKEUP, taken when the request rises and
 stable while it is high. The request falls when a rank has a command to
 issue or must leave its low state, when LP_EN is cleared and when an update
-slot opens. The PHY may
+slot opens. A soft rank whose work waits out tRFC of a REF (section 14.4)
+counts as one that must leave its low state. The PHY may
 acknowledge the request or not. Once the request has fallen, the controller
 waits until dfi_lp_ctrl_ack is low and at least four cycles have passed
 before it issues anything. No command is on the DFI while dfi_lp_ctrl_req is
