@@ -423,8 +423,8 @@ through it: a soft rank that powers down inside tRFC of its REF keeps its
 PDX for work until tXP can still end before tRFC. The review read the
 power unit, the low-power handshake, level 2 of the arbiter and the timing
 tracker, and ran the unit bench with added prints, with and without DFI low
-power. It found the faults below, each fixed before the change landed. The
-cases worked without a finding included the smallest and largest tRFC and
+power. It found the faults below. The first six are fixed in the change,
+and the last is open. The cases worked without a finding included the smallest and largest tRFC and
 tXP the fields allow, a REF in each phase, REFs pulled in close together, a
 refresh request, a self-refresh entry or a cleared PD_EN during the wait, a
 commit that changes tRFC, and the slot REFs of hard ranks.
