@@ -391,6 +391,7 @@ module tb_pwr;
     int                      gap_before;
     int                      early;
     int                      after;
+    int                      hard_seen;
     p          = cfg.pwr;
     p.pd_en    = '1;
     p.pd_idle  = 16'd0;
@@ -407,8 +408,9 @@ module tb_pwr;
     wait_cycles = (int'(cfg.timing.rfc) - exit_nck) / 4 - 6;
     early       = 0;
     after       = 0;
+    hard_seen   = 0;
 
-    for (int k = 0; k < 80 && (early < 4 || after < 2); k++) begin
+    for (int k = 0; k < 120 && (early < 4 || after < 2 || hard != '0 && hard_seen == 0); k++) begin
       int     r;
       bit     soft_rank;
       bit     before_end;
@@ -430,11 +432,13 @@ module tb_pwr;
           ref_phase = int'(pa_issue.phase);
         end
       end
-      ref_at     = cycle;
-      soft_rank  = !cfg.rank_hard[r];
+      ref_at = cycle;
+      soft_rank = !cfg.rank_hard[r];
       before_end = !soft_rank || early < 4 && (k % 3 != 2 || after >= 2);
-      delay      = before_end ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
-      disturbed  = 1'b0;
+      // A hard rank is held to the end of its slot's tail, up to 30 cycles
+      delay = !soft_rank ? $urandom_range(45, 70) :
+          before_end ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
+      disturbed = 1'b0;
       while (cycle < ref_at + delay) begin
         @(negedge clk);
         if (sys_maint[r].valid || pa_issue.valid && maint_ack[r] && pa_issue.cmd == CmdRef) begin
@@ -466,6 +470,7 @@ module tb_pwr;
 
       slack = ExitSlack + (lp ? LpExitCycles + wake_max : 0);
       if (!soft_rank) begin
+        hard_seen++;
         rfc_hard_cases++;
         if (pdx_at > work_at + slack) begin
           fail($sformatf(
@@ -514,6 +519,7 @@ module tb_pwr;
 
     if (early < 4) fail($sformatf("only %0d soft exits with work inside tRFC", early));
     if (after < 2) fail($sformatf("only %0d soft exits with work after the REF wait", after));
+    if (hard != '0 && hard_seen == 0) fail("no directed exit of a hard rank after a REF");
     ref_gap   = gap_before;
     update_on = 1'b1;
   endtask
@@ -655,9 +661,6 @@ module tb_pwr;
     $display("tb_pwr: %0d exits waited for tRFC, directed %0d inside and %0d after the wait",
              rfc_exit_count, rfc_early_cases, rfc_after_cases);
     $display("tb_pwr: %0d directed exits of hard ranks after a REF", rfc_hard_cases);
-    if (cfg.rank_hard != '0 && rfc_hard_cases == 0) begin
-      fail("no directed exit of a hard rank after a REF");
-    end
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end
