@@ -26,6 +26,7 @@ module tb_soft;
   // Regression floors of the stream measurement, well under what each build
   // reaches. FCFS order is not meant to meet the target.
   localparam real StreamFloor = SoftReorder ? 0.55 : 0.20;
+  localparam int unsigned AheadLines = 16;
   localparam int unsigned StreamPorts[2] = '{6, 7};
 
   typedef enum int {
@@ -162,6 +163,8 @@ module tb_soft;
   phase_e      phase;
   bit          traffic_on;
   dram_req_t   script                            [       $];
+  dram_req_t   port_script                       [NumPorts]             [       $];
+  int          intake_log                        [       $];
 
   // settings of the current phase
   bit          soft_port                         [NumPorts];
@@ -213,6 +216,8 @@ module tb_soft;
   int unsigned n_prea;
   int unsigned n_noise;
   int unsigned n_back_to_back;
+  int unsigned n_kept_order;
+  int unsigned n_ahead_ends;
   int unsigned max_passes;
   int unsigned last_cas_cycle                    [NumRanks];
   int unsigned busy_spare                        [NumRanks];
@@ -220,6 +225,11 @@ module tb_soft;
   int unsigned window_rd_wr;
   real         util_burst;
   real         util_mixed;
+
+  // intake order: the port and line taken last, lines taken ahead in a row
+  int unsigned intake_last;
+  dram_req_t   intake_line;
+  int unsigned intake_ahead;
 
   // CKE high on every rank once the stream phase starts
   always @(posedge clk) begin
@@ -489,6 +499,10 @@ module tb_soft;
           req[p]       = script.pop_front();
           req_valid[p] = 1'b1;
         end
+        if (!req_valid[p] && port_script[p].size() > 0) begin
+          req[p]       = port_script[p].pop_front();
+          req_valid[p] = 1'b1;
+        end
         if (!req_valid[p] && soft_port[p] && traffic_on && pick(99) < req_rate) begin
           if (make_line(p, r)) begin
             req[p]       = r;
@@ -707,10 +721,64 @@ module tb_soft;
     if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
   endtask
 
+  // Round-robin after the port taken last. BUILD=min takes first the lines
+  // that continue the direction of the last line and need no other row of
+  // its bank, until AheadLines of them in a row went ahead of a waiting line.
+  // Cycles in which a port offers a partial write are not predicted, because
+  // the shared RMW entries can make it unpickable.
+  task automatic check_order();
+    int                granted;
+    int                expected;
+    bit                partial_offered;
+    bit [NumPorts-1:0] follows;
+    bit [NumPorts-1:0] passed;
+    bit [NumPorts-1:0] offer;
+    granted         = -1;
+    expected        = -1;
+    partial_offered = 1'b0;
+    for (int p = 0; p < NumPorts; p++) begin
+      bit bank_hit;
+      if (req_valid[p] && req_ready[p]) granted = p;
+      if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
+      bank_hit = req[p].rank == intake_line.rank && req[p].bg == intake_line.bg &&
+          req[p].ba == intake_line.ba;
+      follows[p] = req_valid[p] && req[p].write == intake_line.write &&
+          !(bank_hit && req[p].row != intake_line.row);
+    end
+    if (granted < 0) return;
+
+    passed = req_valid & ~follows;
+    if (SoftReorder) offer = req_valid;
+    else if (intake_ahead >= AheadLines && passed != '0) offer = passed;
+    else if (follows != '0) offer = follows;
+    else offer = req_valid;
+    for (int n = 1; n <= NumPorts && expected < 0; n++) begin
+      int p;
+      p = (int'(intake_last) + n) % NumPorts;
+      if (offer[p]) expected = p;
+    end
+    if (!partial_offered && granted != expected) begin
+      fail($sformatf(
+           "port %0d taken, port %0d expected after port %0d", granted, expected, intake_last));
+    end
+
+    if (!SoftReorder && follows[granted] && passed != '0) begin
+      n_kept_order++;
+      intake_ahead++;
+    end else begin
+      if (!SoftReorder && intake_ahead >= AheadLines && passed[granted]) n_ahead_ends++;
+      intake_ahead = 0;
+    end
+    intake_last = granted;
+    intake_line = req[granted];
+    intake_log.push_back(granted);
+  endtask
+
   task automatic check_intake();
     int unsigned partials;
     partials = 0;
     foreach (inflight[s]) if (inflight[s].partial) partials++;
+    check_order();
 
     for (int p = 0; p < NumPorts; p++) begin
       line_rec_t       rec;
@@ -825,9 +893,12 @@ module tb_soft;
         view_pa[r][k]  = '0;
       end
     end
-    prev_cas = '0;
-    prev_pa  = '0;
-    cycle    = 0;
+    prev_cas     = '0;
+    prev_pa      = '0;
+    cycle        = 0;
+    intake_last  = 0;
+    intake_line  = '0;
+    intake_ahead = 0;
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1061,6 +1132,77 @@ module tb_soft;
     drain();
   endtask
 
+  // Intake order of two soft ports with lines waiting at once, the pool
+  // stalled. A read burst and a write burst to two rows of one bank arrive as
+  // blocks in BUILD=min and line by line otherwise. Reads that all follow
+  // each other go 16 ahead of a waiting write in BUILD=min, then the write.
+  function automatic dram_req_t port_line(input int unsigned p, input bit write,
+                                          input int unsigned row, input int unsigned col);
+    dram_req_t r;
+    int        free[$];
+    r = '0;
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[p][write][s]) free.push_back(s);
+    r.write                     = write;
+    r.port                      = port_t'(p);
+    r.slot                      = slot_t'(free[0]);
+    r.rank                      = 2'd3;
+    r.row                       = row_t'(row);
+    r.col                       = lcol_t'(col);
+    slot_busy[p][write][r.slot] = 1'b1;
+    return r;
+  endfunction
+
+  task automatic intake_case(input string name, input int unsigned reads, input int unsigned writes,
+                             input int unsigned want_switches, input int unsigned want_write_at);
+    int unsigned waited;
+    int unsigned switches;
+    int          write_at;
+
+    directed_start('{age_cap: 8'd0, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
+    soft_stall = 1'b1;
+    intake_log.delete();
+    for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
+    for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
+
+    waited = 0;
+    while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    switches = 0;
+    write_at = -1;
+    foreach (intake_log[i]) begin
+      if (i > 0 && intake_log[i] != intake_log[i-1]) switches++;
+      if (intake_log[i] == 7 && write_at < 0) write_at = i + 1;
+    end
+    if (intake_log.size() != reads + writes) begin
+      fail($sformatf("%s: %0d of %0d lines taken", name, intake_log.size(), reads + writes));
+    end else if (switches != want_switches || (want_write_at > 0 && write_at != want_write_at))
+    begin
+      fail($sformatf(
+           "%s: %0d port changes and the first write %0d, wanted %0d and %0d",
+           name,
+           switches,
+           write_at,
+           want_switches,
+           want_write_at
+           ));
+    end else begin
+      $display("tb_soft: intake %s, %0d port changes, first write taken as line %0d", name,
+               switches, write_at);
+    end
+    @(negedge clk);
+    soft_stall = 1'b0;
+    drain();
+  endtask
+
+  task automatic intake_phase();
+    // Twelve reads of row 5 and twelve writes of row 9 in one bank
+    intake_case("two bursts", 12, 12, SoftReorder ? 23 : 1, 0);
+    // Twenty reads that follow each other and one write
+    intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
+  endtask
+
   // Without batching nothing is held. The stub keeps a write's bank closed,
   // and a younger read of another bank group must still take its CAS.
   task automatic no_hold_phase();
@@ -1122,6 +1264,8 @@ module tb_soft;
     n_lines = 0;
     if (SoftReorder) no_hold_phase();
     n_lines = 0;
+    intake_phase();
+    n_lines = 0;
 
     random_phase();
     $display("tb_soft: random phase %0d lines, %0d partial, %0d withdrawn, %0d on a busy line",
@@ -1137,6 +1281,11 @@ module tb_soft;
     $display("tb_soft: %0d back-to-back CAS pairs in the stream phases, target %0.2f of peak",
              n_back_to_back, StreamTarget);
     if (n_back_to_back == 0) fail("no back-to-back CAS from one rank in the stream phases");
+    $display("tb_soft: %0d lines taken ahead of a waiting line, %0d waits ended after %0d",
+             n_kept_order, n_ahead_ends, AheadLines);
+    if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
+      fail("no line taken ahead of a waiting line, or no such run ended at its length");
+    end
     if (util_burst < StreamFloor || util_mixed < StreamFloor) begin
       fail($sformatf("stream utilization under the regression floor %0.2f", StreamFloor));
     end
