@@ -156,30 +156,32 @@ module vd_soft
   // BUILD=min serves the pool in arrival order, so it takes first the lines
   // that follow the line taken last without a bus turnaround or a row miss:
   // same direction, and not another row of that line's bank. Two bursts then
-  // reach the pool as blocks instead of line by line. After AheadLines such
-  // lines in a row taken ahead of a waiting line, the waiting lines go
-  // first, which bounds their wait.
+  // reach the pool in blocks of up to AheadLines lines. Each port counts the
+  // lines taken from other ports while its line waits, and a port whose
+  // count reached AheadLines goes first. The count runs on req_valid_i, not
+  // on pickable, so that a partial write kept out by full RMW entries still
+  // goes first once an entry frees.
   localparam int unsigned AheadLines = 16;
   localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
 
   logic ins_valid_q;
   soft_line_t ins_line_q, ins_line_d;
-  logic                   free_one;
-  logic                   free_two;
-  logic                   space;
-  logic  [  NumPorts-1:0] pickable;
-  logic  [  NumPorts-1:0] grant;
-  logic  [  NumPorts-1:0] follows;
-  logic  [  NumPorts-1:0] passed;
-  logic  [  NumPorts-1:0] offer;
-  logic                   ahead_full;
-  logic  [ PortWidth-1:0] last_port_q;
-  logic  [AheadWidth-1:0] ahead_q;
-  logic                   last_write_q;
-  rank_t                  last_rank_q;
-  bg_t                    last_bg_q;
-  ba_t                    last_ba_q;
-  row_t                   last_row_q;
+  logic                                  free_one;
+  logic                                  free_two;
+  logic                                  space;
+  logic  [ NumPorts-1:0]                 pickable;
+  logic  [ NumPorts-1:0]                 grant;
+  logic  [ NumPorts-1:0]                 follows;
+  logic  [ NumPorts-1:0]                 offer;
+  logic  [ NumPorts-1:0]                 due;
+  logic  [ NumPorts-1:0]                 counting;
+  logic  [PortWidth-1:0]                 last_port_q;
+  logic  [ NumPorts-1:0][AheadWidth-1:0] wait_q;
+  logic                                  last_write_q;
+  rank_t                                 last_rank_q;
+  bg_t                                   last_bg_q;
+  ba_t                                   last_ba_q;
+  row_t                                  last_row_q;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -196,11 +198,10 @@ module vd_soft
                  && (req_i[p].ba == last_ba_q);
       follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
                  && !(bank_hit && req_i[p].row != last_row_q);
+      due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
-    passed = pickable & ~follows;
-
     if (SoftReorder) offer = pickable;
-    else if (ahead_full && passed != '0) offer = passed;
+    else if (due != '0) offer = due;
     else if (follows != '0) offer = follows;
     else offer = pickable;
 
@@ -213,6 +214,12 @@ module vd_soft
         grant[p] = 1'b1;
         found    = 1'b1;
       end
+    end
+
+    // Lines taken ahead of each waiting line
+    for (int p = 0; p < NumPorts; p++) begin
+      counting[p] = req_valid_i[p] && !grant[p] && (grant != '0)
+                 && (wait_q[p] != AheadWidth'(AheadLines));
     end
 
     ins_line_d = '0;
@@ -239,13 +246,12 @@ module vd_soft
   end
 
   assign req_ready_o = grant;
-  assign ahead_full  = (ahead_q == AheadWidth'(AheadLines));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ins_valid_q  <= 1'b0;
       last_port_q  <= '0;
-      ahead_q      <= '0;
+      wait_q       <= '0;
       rmw_busy_q   <= '0;
       last_write_q <= 1'b0;
       last_rank_q  <= '0;
@@ -258,14 +264,18 @@ module vd_soft
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
       end
+
+      for (int p = 0; p < NumPorts; p++) begin
+        if (SoftReorder || grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
+        else if (counting[p]) wait_q[p] <= wait_q[p] + AheadWidth'(1);
+      end
+
       if (grant != '0) begin
         last_write_q <= ins_line_d.write;
-        last_rank_q <= ins_line_d.rank;
-        last_bg_q <= ins_line_d.bg;
-        last_ba_q <= ins_line_d.ba;
-        last_row_q <= ins_line_d.row;
-        ahead_q <= (!SoftReorder && (grant & follows) != '0 && passed != '0) ?
-                  ahead_q + AheadWidth'(1) : '0;
+        last_rank_q  <= ins_line_d.rank;
+        last_bg_q    <= ins_line_d.bg;
+        last_ba_q    <= ins_line_d.ba;
+        last_row_q   <= ins_line_d.row;
       end
     end
   end
@@ -601,10 +611,13 @@ module vd_soft
       !(cas_issue_i.valid && cas_issue_i.src == SrcSoft) || !cfg_i.rank_hard[cas_issue_i.rank],
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
-  `VD_ASSERT(a_pass_bounded, ahead_q <= AheadWidth'(AheadLines), clk_i, rst_ni)
   `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
-  `VD_ASSERT(a_passed_after_limit,
-             ahead_full && passed != '0 && grant != '0 |-> (grant & passed) != '0, clk_i, rst_ni)
+  `VD_ASSERT(a_due_first, due != '0 && grant != '0 |-> (grant & due) != '0, clk_i, rst_ni)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_wait_check
+    `VD_ASSERT(a_wait_bounded, wait_q[p] <= AheadWidth'(AheadLines), clk_i, rst_ni)
+    `VD_ASSERT(a_wait_idle, !req_valid_i[p] || grant[p] |=> wait_q[p] == '0, clk_i, rst_ni)
+  end
   `VD_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_out_check
@@ -621,10 +634,14 @@ module vd_soft
   // ===========================================================================
   if (!SoftReorder) begin : g_intake_check
     `VD_ASSERT(a_follow_first,
-               !ahead_full && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i,
-               rst_ni)
-    `VD_COVER(c_line_passed, (grant & follows) != '0 && passed != '0, clk_i, rst_ni)
-    `VD_COVER(c_pass_limit, ahead_full && (grant & passed) != '0, clk_i, rst_ni)
+               due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
+      `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)),
+                 clk_i, rst_ni)
+    end
   end
 
   if (SoftReorder) begin : g_cover

@@ -27,6 +27,12 @@ module tb_soft;
   // reaches. FCFS order is not meant to meet the target.
   localparam real StreamFloor = SoftReorder ? 0.55 : 0.20;
   localparam int unsigned AheadLines = 16;
+  localparam int unsigned FeedCycles = 1500;
+  localparam int unsigned FeedCases = 4;
+  localparam int unsigned FeedLeast = 20;
+  // A shared RMW entry is free to the intake two cycles after the bench
+  // retires its line, because the pool sees the CAS one cycle late
+  localparam int unsigned RmwLag = 3;
   localparam int unsigned StreamPorts[2] = '{6, 7};
 
   typedef enum int {
@@ -226,10 +232,30 @@ module tb_soft;
   real         util_burst;
   real         util_mixed;
 
-  // intake order: the port and line taken last, lines taken ahead in a row
+  // intake order: the port and line taken last, lines taken ahead of each
   int unsigned intake_last;
   dram_req_t   intake_line;
-  int unsigned intake_ahead;
+  int unsigned intake_wait                       [NumPorts];
+
+  // wait of each port's line, from the handshakes alone
+  int unsigned wait_ahead                        [NumPorts];
+  int unsigned wait_blocked                      [NumPorts];
+  int unsigned wait_cycles                       [NumPorts];
+  bit          wait_ports                        [NumPorts]             [NumPorts];
+  bit          wait_over                         [NumPorts];
+  int unsigned most_ahead                        [NumPorts];
+  int unsigned most_cycles                       [NumPorts];
+  int unsigned rmw_full_left;
+  int unsigned n_waits;
+  int unsigned n_blocked;
+
+  // ports kept supplied with lines of one bank and row
+  bit          feed_on                           [NumPorts];
+  bit          feed_write                        [NumPorts];
+  bank_t       feed_bank                         [NumPorts];
+  int unsigned feed_row                          [NumPorts];
+  int unsigned feed_partial                      [NumPorts];
+  int unsigned feed_count                        [NumPorts];
 
   // CKE high on every rank once the stream phase starts
   always @(posedge clk) begin
@@ -330,6 +356,25 @@ module tb_soft;
       {r.bg, r.ba} = b;
     end
     slot_busy[p][write][slot] = 1'b1;
+    return 1'b1;
+  endfunction
+
+  // Every k-th line of a fed write port is partial, with k = feed_partial
+  function automatic bit feed_line(input int unsigned p, output dram_req_t r);
+    int free[$];
+    r = '0;
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[p][feed_write[p]][s]) free.push_back(s);
+    if (free.size() == 0) return 1'b0;
+    r.write = feed_write[p];
+    r.partial = feed_write[p] && feed_partial[p] != 0 && (feed_count[p] % feed_partial[p] == 0);
+    r.port = port_t'(p);
+    r.slot = slot_t'(free[0]);
+    r.rank = 2'd3;
+    {r.bg, r.ba} = feed_bank[p];
+    r.row = row_t'(feed_row[p]);
+    r.col = lcol_t'(feed_count[p]);
+    slot_busy[p][r.write][r.slot] = 1'b1;
+    feed_count[p]++;
     return 1'b1;
   endfunction
 
@@ -501,6 +546,10 @@ module tb_soft;
         end
         if (!req_valid[p] && port_script[p].size() > 0) begin
           req[p]       = port_script[p].pop_front();
+          req_valid[p] = 1'b1;
+        end
+        if (!req_valid[p] && feed_on[p] && feed_line(p, r)) begin
+          req[p]       = r;
           req_valid[p] = 1'b1;
         end
         if (!req_valid[p] && soft_port[p] && traffic_on && pick(99) < req_rate) begin
@@ -721,17 +770,19 @@ module tb_soft;
     if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
   endtask
 
-  // Round-robin after the port taken last. BUILD=min takes first the lines
-  // that continue the direction of the last line and need no other row of
-  // its bank, until AheadLines of them in a row went ahead of a waiting line.
-  // Cycles in which a port offers a partial write are not predicted, because
-  // the shared RMW entries can make it unpickable.
+  // Round-robin after the port taken last. BUILD=min takes first a line
+  // that has seen AheadLines lines of other ports taken while it waited, then
+  // lines that continue the direction of the last line and need no other row
+  // of its bank. Cycles in which a port offers a partial write are not
+  // predicted, because the shared RMW entries can make it unpickable, but the
+  // counts still follow every line taken.
   task automatic check_order();
     int                granted;
     int                expected;
     bit                partial_offered;
     bit [NumPorts-1:0] follows;
     bit [NumPorts-1:0] passed;
+    bit [NumPorts-1:0] due;
     bit [NumPorts-1:0] offer;
     granted         = -1;
     expected        = -1;
@@ -740,16 +791,18 @@ module tb_soft;
       bit bank_hit;
       if (req_valid[p] && req_ready[p]) granted = p;
       if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
+      if (!req_valid[p]) intake_wait[p] = 0;
       bank_hit = req[p].rank == intake_line.rank && req[p].bg == intake_line.bg &&
           req[p].ba == intake_line.ba;
       follows[p] = req_valid[p] && req[p].write == intake_line.write &&
           !(bank_hit && req[p].row != intake_line.row);
+      due[p] = req_valid[p] && intake_wait[p] >= AheadLines;
     end
     if (granted < 0) return;
 
     passed = req_valid & ~follows;
     if (SoftReorder) offer = req_valid;
-    else if (intake_ahead >= AheadLines && passed != '0) offer = passed;
+    else if (due != '0) offer = due;
     else if (follows != '0) offer = follows;
     else offer = req_valid;
     for (int n = 1; n <= NumPorts && expected < 0; n++) begin
@@ -762,16 +815,74 @@ module tb_soft;
            "port %0d taken, port %0d expected after port %0d", granted, expected, intake_last));
     end
 
-    if (!SoftReorder && follows[granted] && passed != '0) begin
-      n_kept_order++;
-      intake_ahead++;
-    end else begin
-      if (!SoftReorder && intake_ahead >= AheadLines && passed[granted]) n_ahead_ends++;
-      intake_ahead = 0;
+    if (!SoftReorder && follows[granted] && passed != '0) n_kept_order++;
+    if (!SoftReorder && due[granted]) n_ahead_ends++;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (SoftReorder || p == granted || !req_valid[p]) intake_wait[p] = 0;
+      else if (intake_wait[p] < AheadLines) intake_wait[p]++;
     end
     intake_last = granted;
     intake_line = req[granted];
     intake_log.push_back(granted);
+  endtask
+
+  // Lines of other ports taken while a port's line waits, against the bound
+  // of the BUILD=min intake. It holds for round-robin too. Only the
+  // handshakes and the bench's own count of partial writes in flight are
+  // used, not the intake rule.
+  function automatic int unsigned wait_bound(input int unsigned p);
+    int unsigned ports;
+    ports = 0;
+    for (int q = 0; q < NumPorts; q++) if (wait_ports[p][q]) ports++;
+    return AheadLines + ((ports > 2) ? ports - 2 : 0) +
+        ((ports > 2) ? ports - 1 : 1) * wait_blocked[p];
+  endfunction
+
+  task automatic check_wait();
+    int          granted;
+    int unsigned partials;
+    granted  = -1;
+    partials = 0;
+    foreach (inflight[s]) if (inflight[s].partial) partials++;
+    if (partials >= NumRmw - RmwSharedBase) rmw_full_left = RmwLag;
+    for (int p = 0; p < NumPorts; p++) if (req_valid[p] && req_ready[p]) granted = p;
+
+    for (int p = 0; p < NumPorts; p++) begin
+      if (!req_valid[p]) continue;
+      for (int q = 0; q < NumPorts; q++) if (req_valid[q]) wait_ports[p][q] = 1'b1;
+      if (granted >= 0 && granted != p) begin
+        wait_ahead[p]++;
+        if (req[p].write && req[p].partial && rmw_full_left > 0) begin
+          wait_blocked[p]++;
+          n_blocked++;
+        end
+      end
+      if (wait_ahead[p] > wait_bound(p) && !wait_over[p]) begin
+        fail($sformatf(
+             "port %0d: %0d lines of other ports taken while its line waited %0d cycles, bound %0d",
+             p,
+             wait_ahead[p],
+             wait_cycles[p],
+             wait_bound(
+                 p
+             )
+             ));
+        wait_over[p] = 1'b1;
+      end
+      if (wait_ahead[p] > most_ahead[p]) most_ahead[p] = wait_ahead[p];
+      if (wait_cycles[p] > most_cycles[p]) most_cycles[p] = wait_cycles[p];
+      if (granted == p) begin
+        n_waits++;
+        wait_ahead[p]   = 0;
+        wait_blocked[p] = 0;
+        wait_cycles[p]  = 0;
+        wait_over[p]    = 1'b0;
+        for (int q = 0; q < NumPorts; q++) wait_ports[p][q] = 1'b0;
+      end else begin
+        wait_cycles[p]++;
+      end
+    end
+    if (rmw_full_left > 0) rmw_full_left--;
   endtask
 
   task automatic check_intake();
@@ -856,6 +967,7 @@ module tb_soft;
           inflight[s].taken = cycle;
         end
       end
+      check_wait();
       check_intake();
       prev_cas = cas_issue;
       prev_pa  = pa_issue;
@@ -893,12 +1005,21 @@ module tb_soft;
         view_pa[r][k]  = '0;
       end
     end
-    prev_cas     = '0;
-    prev_pa      = '0;
-    cycle        = 0;
-    intake_last  = 0;
-    intake_line  = '0;
-    intake_ahead = 0;
+    prev_cas      = '0;
+    prev_pa       = '0;
+    cycle         = 0;
+    intake_last   = 0;
+    intake_line   = '0;
+    rmw_full_left = 0;
+    for (int p = 0; p < NumPorts; p++) begin
+      intake_wait[p]  = 0;
+      wait_ahead[p]   = 0;
+      wait_blocked[p] = 0;
+      wait_cycles[p]  = 0;
+      wait_over[p]    = 1'b0;
+      feed_on[p]      = 1'b0;
+      for (int q = 0; q < NumPorts; q++) wait_ports[p][q] = 1'b0;
+    end
     @(negedge clk);
     rst_n = 1'b1;
   endtask
@@ -1196,11 +1317,97 @@ module tb_soft;
     drain();
   endtask
 
+  // Soft ports kept supplied with lines for FeedCycles, the pool running.
+  // The wait check above bounds every line, and each fed port must see its
+  // lines taken.
+  task automatic feed_start(input bit [NumPorts-1:0] ports);
+    directed_start('{age_cap: 8'd0, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
+    for (int p = 0; p < NumPorts; p++) begin
+      if (ports[p]) begin
+        soft_port[p]     = 1'b1;
+        cfg.port[p].hard = 1'b0;
+      end
+      feed_count[p]  = 0;
+      most_ahead[p]  = 0;
+      most_cycles[p] = 0;
+    end
+  endtask
+
+  task automatic feed_port(input int unsigned p, input bit write, input bank_t bank,
+                           input int unsigned row, input int unsigned partial_every);
+    feed_write[p]   = write;
+    feed_bank[p]    = bank;
+    feed_row[p]     = row;
+    feed_partial[p] = partial_every;
+    feed_on[p]      = 1'b1;
+  endtask
+
+  task automatic feed_case(input string name, input bit want_blocked);
+    int unsigned taken_lines    [NumPorts];
+    int unsigned waited;
+    int unsigned blocked_before;
+    for (int p = 0; p < NumPorts; p++) taken_lines[p] = 0;
+    blocked_before = n_blocked;
+    intake_log.delete();
+    repeat (FeedCycles) @(posedge clk);
+    @(negedge clk);
+    for (int p = 0; p < NumPorts; p++) feed_on[p] = 1'b0;
+    waited = 0;
+    while (req_valid != '0 && waited < DirectedLimit) begin
+      @(posedge clk);
+      waited++;
+    end
+    foreach (intake_log[i]) taken_lines[intake_log[i]]++;
+    for (int p = 0; p < NumPorts; p++) begin
+      if (feed_count[p] == 0) continue;
+      if (req_valid[p] || taken_lines[p] < FeedLeast) begin
+        fail($sformatf(
+             "%s: port %0d posted %0d lines, %0d taken", name, p, feed_count[p], taken_lines[p]));
+      end
+      $display("tb_soft: %s, port %0d %0d lines, most %0d lines ahead and %0d cycles waited", name,
+               p, taken_lines[p], most_ahead[p], most_cycles[p]);
+    end
+    if (want_blocked) begin
+      $display("tb_soft: %s, %0d lines taken past a partial write that could not be taken", name,
+               n_blocked - blocked_before);
+      if (n_blocked == blocked_before)
+        fail($sformatf("%s: no line taken past a held partial write", name));
+    end
+    drain();
+  endtask
+
   task automatic intake_phase();
     // Twelve reads of row 5 and twelve writes of row 9 in one bank
     intake_case("two bursts", 12, 12, SoftReorder ? 23 : 1, 0);
     // Twenty reads that follow each other and one write
     intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
+
+    // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
+    // row 1: port 7 follows only after port 5
+    feed_start(8'b1110_0000);
+    feed_port(5, 1'b1, bank_t'(1), 0, 0);
+    feed_port(6, 1'b1, bank_t'(0), 0, 0);
+    feed_port(7, 1'b1, bank_t'(0), 1, 0);
+    feed_case("three ports", 1'b0);
+
+    // Four ports: writes to bank 1/0 row 0, bank 0/0 row 0 and bank 0/0
+    // row 1, and reads of bank 2/0
+    feed_start(8'b1111_0000);
+    feed_port(4, 1'b1, bank_t'(4), 0, 0);
+    feed_port(5, 1'b1, bank_t'(0), 0, 0);
+    feed_port(6, 1'b1, bank_t'(0), 1, 0);
+    feed_port(7, 1'b0, bank_t'(8), 0, 0);
+    feed_case("four ports", 1'b0);
+
+    // Two ports of partial writes to two rows of one bank, which keep the
+    // shared RMW entries full: every second line of port 6, every line of
+    // port 7
+    for (int k = 2; k <= 3; k++) begin
+      feed_start(8'b1100_0000);
+      feed_port(6, 1'b1, bank_t'(0), 0, k);
+      feed_port(7, 1'b1, bank_t'(0), 1, 1);
+      feed_case($sformatf("partial writes, every %0d on port 6", k), 1'b1);
+    end
   endtask
 
   // Without batching nothing is held. The stub keeps a write's bank closed,
@@ -1283,6 +1490,8 @@ module tb_soft;
     if (n_back_to_back == 0) fail("no back-to-back CAS from one rank in the stream phases");
     $display("tb_soft: %0d lines taken ahead of a waiting line, %0d waits ended after %0d",
              n_kept_order, n_ahead_ends, AheadLines);
+    $display("tb_soft: %0d line waits checked against the intake bound", n_waits);
+    if (n_waits == 0) fail("no line wait checked");
     if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
       fail("no line taken ahead of a waiting line, or no such run ended at its length");
     end
@@ -1301,7 +1510,7 @@ module tb_soft;
   // Cycle watchdog
   initial begin
     #(2.5 * (RandomCycles + 2 * (StreamWarmup + StreamWindow) + 3 * DrainLimit
-           + NoHoldWait + DirectedLimit + 1000));
+           + NoHoldWait + DirectedLimit + FeedCases * (FeedCycles + DirectedLimit) + 1000));
     $display("TEST FAILED");
     $fatal(1, "watchdog");
   end
