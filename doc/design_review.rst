@@ -420,14 +420,15 @@ update slot.
 
 The power-down change was reviewed before it landed by working cycle cases
 through it: a soft rank that powers down inside tRFC of its REF keeps its
-PDX for work until tXP can still end before tRFC. The review read the
-power unit, the low-power handshake, level 2 of the arbiter and the timing
+PDX for work until tXP can still end before tRFC. The review read the power
+unit, the low-power handshake, level 2 of the arbiter and the timing
 tracker, and ran the unit bench with added prints, with and without DFI low
-power. It found the faults below. The first six are fixed in the change,
-and the last is open. The cases worked without a finding included the smallest and largest tRFC and
-tXP the fields allow, a REF in each phase, REFs pulled in close together, a
-refresh request, a self-refresh entry or a cleared PD_EN during the wait, a
-commit that changes tRFC, and the slot REFs of hard ranks.
+power. It found the faults below. The first six are fixed in the change, and
+the last was reviewed on its own. The cases worked without a finding
+included the smallest and largest tRFC and tXP the fields allow, a REF in
+each phase, REFs pulled in close together, a refresh request, a self-refresh
+entry or a cleared PD_EN during the wait, a commit that changes tRFC, and
+the slot REFs of hard ranks.
 
 .. list-table:: Power-down entry review
    :header-rows: 1
@@ -476,7 +477,63 @@ commit that changes tRFC, and the slot REFs of hard ranks.
        follow the last taken line go first, bounded by 16 passes), with text
        in section 16.4. It changes the arrival order that FCFS serves and
        the fairness bound of the pool, and was not reviewed here.
-     - Open. The change needs its own review.
+     - Reviewed on its own, with the findings in the table below.
+
+The BUILD=min intake order was reviewed on its own by reading the intake of
+vd_soft and the text of sections 16.1 and 16.4, and by running the soft
+bench with generators that keep chosen soft ports supplied with lines. It
+found the faults below, both caused by a single count of lines taken ahead
+that almost any grant cleared. Each finding and its resolution are listed
+below.
+
+.. list-table:: BUILD=min intake order review
+   :header-rows: 1
+   :widths: 6 47 47
+
+   * - Item
+     - Finding
+     - Resolution
+   * - Starved soft port
+     - With three or more soft ports, a port whose line follows only after
+       some of the lines taken kept clearing the count and was never chosen.
+       With three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank
+       0/0 row 1, the third port waited 1500 lines, the whole run.
+     - Each port counts the lines taken from other ports while its line
+       waits, up to 16, and a port at 16 goes first, round-robin among such
+       ports. The soft bench runs the case with three and with four soft
+       ports.
+   * - Partial write held back
+     - A partial write that found RMW entries 8 to 15 all held did not count
+       as waiting, and full writes taken meanwhile cleared the count. With
+       two soft ports one port waited up to 402 lines and over 2000 cycles.
+     - The count runs on the line being present, not on the line being
+       pickable, so the partial write goes first once an entry frees. The
+       soft bench runs the case with partial writes on both ports.
+   * - Written bound
+     - The bound of 17 lines per other soft port was exact only for two
+       soft ports, and only while the line could be taken.
+     - Section 16.4 gives 16 + max(N - 2, 0) + max(N - 1, 1) B. The form
+       16 + (N - 2) + B holds only for B = 0 or two ports, because a line
+       taken while the waiting line cannot be taken can move the
+       round-robin pointer past it.
+   * - Bench checks
+     - The soft bench predicted the intake with the same single count as
+       the RTL and measured no wait, so it could not find the two faults.
+     - A check in the soft bench measures each wait from the handshakes and
+       fails past the bound of section 16.4. The RTL asserts the per-port
+       count and that a due port goes first.
+   * - Commit
+     - The counts and the last line taken survive a commit.
+     - Section 16.4 states it. Only the choice of the next line changes.
+   * - Blocks
+     - Two bursts reach the pool as blocks only while their lines follow
+       each other, otherwise in runs of 16.
+     - Section 16.4 says blocks of up to 16 lines.
+   * - Full build and ordering
+     - No finding. The full build takes lines as before, and the order at
+       one line, section 16.5 and the order per ID are unchanged.
+     - None. The last-line registers remain in the full build, where they
+       are unused.
 
 7 Static configuration stages
 =============================

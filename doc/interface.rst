@@ -2985,12 +2985,31 @@ lines that follow the line it took last. A waiting line follows when it has
 the same direction and does not need another row in the bank of that line.
 The pool chooses round-robin among the ports whose line follows, and among
 all waiting ports only when no line follows. Two bursts posted together then
-reach the pool as blocks, not line by line with a turnaround or a row miss
-between lines. After 16 lines in a row taken while a line that does not
-follow was waiting, the next line is taken round-robin from the waiting lines
-that do not follow, so every waiting line is taken within 17 lines per other
-soft port. Accesses to one line keep the order in which they reach the pool,
-so section 16.5 applies unchanged.
+reach the pool in blocks of up to 16 lines, not line by line with a
+turnaround or a row miss between lines.
+
+Each soft port counts the lines taken from other ports while its line waits,
+up to 16. The count runs whether or not the line can be taken, and it is
+cleared when the port's line is taken. A line whose count has reached 16 is
+due, and while any line is due the pool chooses round-robin among the due
+lines only. A waiting line is therefore taken after at most
+
+::
+
+   16 + max(N - 2, 0) + max(N - 1, 1) * B
+
+lines of other ports, where N is the number of soft ports with a line
+during its wait and B is the number of lines taken while it could not be
+taken itself (a partial write while RMW entries 8 to 15 are all held). The
+16 lines count up to its due point and the N - 2 lines are the other due
+lines that round-robin places ahead of it. A line taken while it cannot be
+taken can move the round-robin pointer past it, so each such line can add
+N - 2 more. With B = 0 at most 16 + (N - 2) lines go ahead, and with two soft
+ports at most 16 + B, which makes the line the 17th when B = 0. Cycles in
+which the pool takes no line do not count. The counts and the last line
+taken are kept through a commit, which changes only which line goes first
+afterwards. Accesses to one line keep the order in which they reach the
+pool, so section 16.5 applies unchanged.
 
 16.5 Ordering at the ports
 --------------------------
