@@ -2125,6 +2125,17 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
        rank 3. Utilization is the number of rank-3 bursts over a window of
        at least 2000 cycles.
 
+Under bursts the device timing bounds the residency of target 3. In
+``target3_burst`` each soft port posts one 1 KiB INCR burst every 352
+cycles, and the map of the test places the 16 lines of a burst in one bank.
+From PDX to PDE a pair of bursts then needs at least 40 cycles for two reads
+in two banks, 46 for two writes in two banks, 77 for a read and a write, and
+71 to 83 for two bursts in one bank, with tCCD_L, the bus turnaround, tXP and
+tRDPDEN or tWRPDEN of tim/ddr4_3200.svh. Drawn as the test draws them, this
+is about 65 of the 352 cycles on average, which caps the residency near
+81.5 percent. The target is therefore missed under this pattern in both
+builds.
+
 13.1 Data register loads
 ------------------------
 
@@ -2470,7 +2481,27 @@ REF of rank r in cycle f.
   The PDE does not wait for tRFC to end, so with PD_IDLE already elapsed it
   falls inside tRFC. It is never within tZQCS after a ZQCS, tXS after an SRX
   or tMOD after an MRS of the rank.
-- A PDX may follow that PDE after tCKE, also inside tRFC.
+- A PDX may follow that PDE after tCKE, also inside tRFC, except as the
+  next rule gives.
+- On a soft rank, a PDX that only serves work of the rank waits until its
+  tXP can still end before tRFC does. This holds for work that reaches the
+  rank in power-down, or in the cycle in which its PDE is decided. The PDX
+  is shown no earlier than cycle f + N_rfc + 1 and, with the work still
+  pending, in that cycle, where
+
+  ::
+
+     N_rfc = floor((tRFC - max(tXP, 7)) / 4) - 6,   or 0 when negative
+
+  (131 cycles at DDR4-3200). Level 2 decides it at most three cycles after
+  the first cycle in which it could (section 12.3), so it is on the DFI at
+  most 4 N_rfc + 21 nCK after the REF, and its tXP ends at least 3 nCK
+  before tRFC. Every other command of the rank waits for tRFC anyway, so
+  the wait delays none of them. A PDX for a refresh or update slot, the
+  init player, a commit, a self-refresh entry or a cleared PD_EN[r] does not
+  wait. Work held back in this way ends the DFI low-power request as a shown
+  PDX does (section 14.6). A commit that changes N_rfc ends the wait. Hard
+  ranks leave at once, as section 12.5 assumes.
 - Every other command of rank r is at least tRFC after the REF and, after a
   PDX, at least tXP after the PDX.
 - No SRE of rank r is within tRFC after the REF.
@@ -2541,7 +2572,8 @@ On the DFI the request rises no earlier than D_lp cycles after the last PDE
 or SRE. dfi_lp_ctrl_wakeup carries LP_WAKEUP, taken when the request rises and
 stable while it is high. The request falls when a rank has a command to
 issue or must leave its low state, when LP_EN is cleared and when an update
-slot opens. The PHY may
+slot opens. A soft rank whose work waits out tRFC of a REF (section 14.4)
+counts as one that must leave its low state. The PHY may
 acknowledge the request or not. Once the request has fallen, the controller
 waits until dfi_lp_ctrl_ack is low and at least four cycles have passed
 before it issues anything. No command is on the DFI while dfi_lp_ctrl_req is
@@ -2836,7 +2868,8 @@ BUILD=min serves each soft rank in arrival order from the same pool
 
 The address maps of the soft ports offer their lines to the pool, which
 takes at most one line per cycle, round-robin over the soft ports with a line
-waiting, starting after the port it took last. A line is taken only when the
+waiting, starting after the port it took last. BUILD=min narrows the ports it
+chooses from (section 16.4). A line is taken only when the
 pool has a free entry for it besides the line taken in the previous cycle. A
 partial write is taken only when one of the shared RMW entries 8 to 15 is
 free, and it holds that entry until its write is decided or withdrawn, so
@@ -2946,6 +2979,37 @@ no CAS of a younger line is decided between the RMW read and the write of a
 partial write. The second oldest line of a rank may open its row while the
 oldest waits, when the two are in different banks. The SOFT register has no
 effect.
+
+Because the pool is served in arrival order, BUILD=min takes first the
+lines that follow the line it took last. A waiting line follows when it has
+the same direction and does not need another row in the bank of that line.
+The pool chooses round-robin among the ports whose line follows, and among
+all waiting ports only when no line follows. Two bursts posted together then
+reach the pool in blocks of up to 16 lines, not line by line with a
+turnaround or a row miss between lines.
+
+Each soft port counts the lines taken from other ports while its line waits,
+up to 16. The count runs whether or not the line can be taken, and it is
+cleared when the port's line is taken. A line whose count has reached 16 is
+due, and while any line is due the pool chooses round-robin among the due
+lines only. A waiting line is therefore taken after at most
+
+::
+
+   16 + max(N - 2, 0) + max(N - 1, 1) * B
+
+lines of other ports, where N is the number of soft ports with a line
+during its wait and B is the number of lines taken while it could not be
+taken itself (a partial write while RMW entries 8 to 15 are all held). The
+16 lines count up to its due point and the N - 2 lines are the other due
+lines that round-robin places ahead of it. A line taken while it cannot be
+taken can move the round-robin pointer past it, so each such line can add
+N - 2 more. With B = 0 at most 16 + (N - 2) lines go ahead, and with two soft
+ports at most 16 + B, which makes the line the 17th when B = 0. Cycles in
+which the pool takes no line do not count. The counts and the last line
+taken are kept through a commit, which changes only which line goes first
+afterwards. Accesses to one line keep the order in which they reach the
+pool, so section 16.5 applies unchanged.
 
 16.5 Ordering at the ports
 --------------------------

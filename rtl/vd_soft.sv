@@ -153,14 +153,35 @@ module vd_soft
   // reserves a shared RMW entry as it is taken.
   localparam int unsigned PortWidth = $clog2(NumPorts);
 
+  // BUILD=min serves the pool in arrival order, so it takes first the lines
+  // that follow the line taken last without a bus turnaround or a row miss:
+  // same direction, and not another row of that line's bank. Two bursts then
+  // reach the pool in blocks of up to AheadLines lines. Each port counts the
+  // lines taken from other ports while its line waits, and a port whose
+  // count reached AheadLines goes first. The count runs on req_valid_i, not
+  // on pickable, so that a partial write kept out by full RMW entries still
+  // goes first once an entry frees.
+  localparam int unsigned AheadLines = 16;
+  localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
+
   logic ins_valid_q;
   soft_line_t ins_line_q, ins_line_d;
-  logic                 free_one;
-  logic                 free_two;
-  logic                 space;
-  logic [ NumPorts-1:0] pickable;
-  logic [ NumPorts-1:0] grant;
-  logic [PortWidth-1:0] last_port_q;
+  logic                                  free_one;
+  logic                                  free_two;
+  logic                                  space;
+  logic  [ NumPorts-1:0]                 pickable;
+  logic  [ NumPorts-1:0]                 grant;
+  logic  [ NumPorts-1:0]                 follows;
+  logic  [ NumPorts-1:0]                 offer;
+  logic  [ NumPorts-1:0]                 due;
+  logic  [ NumPorts-1:0]                 counting;
+  logic  [PortWidth-1:0]                 last_port_q;
+  logic  [ NumPorts-1:0][AheadWidth-1:0] wait_q;
+  logic                                  last_write_q;
+  rank_t                                 last_rank_q;
+  bg_t                                   last_bg_q;
+  ba_t                                   last_ba_q;
+  row_t                                  last_row_q;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -171,18 +192,34 @@ module vd_soft
   always_comb begin
     logic found;
     for (int p = 0; p < NumPorts; p++) begin
+      logic bank_hit;
       pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
+      bank_hit    = (req_i[p].rank == last_rank_q) && (req_i[p].bg == last_bg_q)
+                 && (req_i[p].ba == last_ba_q);
+      follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
+                 && !(bank_hit && req_i[p].row != last_row_q);
+      due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
+    if (SoftReorder) offer = pickable;
+    else if (due != '0) offer = due;
+    else if (follows != '0) offer = follows;
+    else offer = pickable;
 
     grant = '0;
     found = 1'b0;
     for (int n = 1; n <= NumPorts; n++) begin
       logic [PortWidth-1:0] p;
       p = last_port_q + PortWidth'(n);
-      if (space && pickable[p] && !found) begin
+      if (space && offer[p] && !found) begin
         grant[p] = 1'b1;
         found    = 1'b1;
       end
+    end
+
+    // Lines taken ahead of each waiting line
+    for (int p = 0; p < NumPorts; p++) begin
+      counting[p] = req_valid_i[p] && !grant[p] && (grant != '0)
+                 && (wait_q[p] != AheadWidth'(AheadLines));
     end
 
     ins_line_d = '0;
@@ -212,14 +249,33 @@ module vd_soft
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ins_valid_q <= 1'b0;
-      last_port_q <= '0;
-      rmw_busy_q  <= '0;
+      ins_valid_q  <= 1'b0;
+      last_port_q  <= '0;
+      wait_q       <= '0;
+      rmw_busy_q   <= '0;
+      last_write_q <= 1'b0;
+      last_rank_q  <= '0;
+      last_bg_q    <= '0;
+      last_ba_q    <= '0;
+      last_row_q   <= '0;
     end else begin
       ins_valid_q <= (grant != '0);
       rmw_busy_q  <= rmw_busy_d;
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
+      end
+
+      for (int p = 0; p < NumPorts; p++) begin
+        if (SoftReorder || grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
+        else if (counting[p]) wait_q[p] <= wait_q[p] + AheadWidth'(1);
+      end
+
+      if (grant != '0) begin
+        last_write_q <= ins_line_d.write;
+        last_rank_q  <= ins_line_d.rank;
+        last_bg_q    <= ins_line_d.bg;
+        last_ba_q    <= ins_line_d.ba;
+        last_row_q   <= ins_line_d.row;
       end
     end
   end
@@ -555,6 +611,13 @@ module vd_soft
       !(cas_issue_i.valid && cas_issue_i.src == SrcSoft) || !cfg_i.rank_hard[cas_issue_i.rank],
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
+  `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_due_first, due != '0 && grant != '0 |-> (grant & due) != '0, clk_i, rst_ni)
+
+  for (genvar p = 0; p < NumPorts; p++) begin : g_wait_check
+    `VD_ASSERT(a_wait_bounded, wait_q[p] <= AheadWidth'(AheadLines), clk_i, rst_ni)
+    `VD_ASSERT(a_wait_idle, !req_valid_i[p] || grant[p] |=> wait_q[p] == '0, clk_i, rst_ni)
+  end
   `VD_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_out_check
@@ -569,6 +632,18 @@ module vd_soft
   // ===========================================================================
   // Cover points
   // ===========================================================================
+  if (!SoftReorder) begin : g_intake_check
+    `VD_ASSERT(a_follow_first,
+               due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
+
+    for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
+      `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)),
+                 clk_i, rst_ni)
+    end
+  end
+
   if (SoftReorder) begin : g_cover
     `VD_COVER(c_drain_entry, (g_settings.drain_d & ~g_settings.drain_q) != '0, clk_i, rst_ni)
     `VD_COVER(c_drain_exit, g_settings.batching && (g_settings.drain_q & ~g_settings.drain_d) != '0,

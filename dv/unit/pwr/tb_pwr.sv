@@ -266,7 +266,7 @@ module tb_pwr;
   // Checker
   // ===========================================================================
   int pde_count, sre_count, lp_count, drop_count, exit_max, exit_lp_max;
-  int own_ref_count, slot_sre_count, pde_scrub_count, pde_rfc_count;
+  int own_ref_count, slot_sre_count, pde_scrub_count, pde_rfc_count, rfc_exit_count;
   longint low_cycles [NumRanks];
   longint self_cycles[NumRanks];
 
@@ -306,6 +306,7 @@ module tb_pwr;
     .slot_sre_count_o (slot_sre_count),
     .pde_scrub_count_o(pde_scrub_count),
     .pde_rfc_count_o  (pde_rfc_count),
+    .rfc_exit_count_o (rfc_exit_count),
     .low_cycles_o     (low_cycles),
     .self_cycles_o    (self_cycles)
   );
@@ -423,6 +424,163 @@ module tb_pwr;
   endtask
 
   // ===========================================================================
+  // Power-down exit after a REF
+  // ===========================================================================
+  // Every rank may power down with PD_IDLE 0, and ranks get work after a
+  // slot REF, before or after the wait that keeps tXP of a soft rank's PDX
+  // inside tRFC. A hard rank leaves at once. The cases run with and without
+  // DFI low power. Samples that a slot request or a late entry disturbs are
+  // not counted.
+  localparam int ExitSlack = 12;
+  localparam int LpExitCycles = 8;
+
+  int rfc_early_cases;
+  int rfc_after_cases;
+  int rfc_hard_cases;
+
+  task automatic rfc_exit_cases(input bit lp);
+    pwr_cfg_t                p;
+    logic     [NumRanks-1:0] hard;
+    int                      wait_cycles;
+    int                      exit_nck;
+    int                      gap_before;
+    int                      early;
+    int                      after;
+    int                      hard_seen;
+    p          = cfg.pwr;
+    p.pd_en    = '1;
+    p.pd_idle  = 16'd0;
+    p.sr_en    = '0;
+    p.sr_req   = '0;
+    p.lp_en    = lp;
+    gap_before = ref_gap;
+    hard       = cfg.rank_hard;
+    if (hard == '1) hard[$urandom_range(0, NumRanks-1)] = 1'b0;
+    commit(p, hard);
+    update_on <= 1'b0;
+    ref_gap   <= 400;
+    exit_nck    = (int'(cfg.timing.xp) > 7) ? int'(cfg.timing.xp) : 7;
+    wait_cycles = (int'(cfg.timing.rfc) - exit_nck) / 4 - 6;
+    early       = 0;
+    after       = 0;
+    hard_seen   = 0;
+
+    for (int k = 0; k < 120 && (early < 4 || after < 2 || hard != '0 && hard_seen == 0); k++) begin
+      int     r;
+      bit     soft_rank;
+      bit     before_end;
+      int     delay;
+      longint ref_at;
+      int     ref_phase;
+      longint work_at;
+      longint pdx_at;
+      int     pdx_phase;
+      bit     disturbed;
+      int     slack;
+
+      // A slot REF of any rank
+      r = -1;
+      while (r < 0) begin
+        @(negedge clk);
+        if (pa_issue.valid && pa_issue.cmd == CmdRef && maint_ack[pa_issue.rank]) begin
+          r         = int'(pa_issue.rank);
+          ref_phase = int'(pa_issue.phase);
+        end
+      end
+      ref_at = cycle;
+      soft_rank = !cfg.rank_hard[r];
+      before_end = !soft_rank || early < 4 && (k % 3 != 2 || after >= 2);
+      // A hard rank is held to the end of its slot's tail, up to 30 cycles
+      delay = !soft_rank ? $urandom_range(45, 70) :
+          before_end ? $urandom_range(8, 40) : wait_cycles + $urandom_range(4, 30);
+      disturbed = 1'b0;
+      while (cycle < ref_at + delay) begin
+        @(negedge clk);
+        if (sys_maint[r].valid || pa_issue.valid && maint_ack[r] && pa_issue.cmd == CmdRef) begin
+          disturbed = 1'b1;
+        end
+      end
+      if (disturbed || !low[r] || self_refresh[r] || hold[r] !== 1'b1) continue;
+
+      work[r] += 4;
+      work_at   = cycle;
+      disturbed = 1'b0;
+      pdx_at    = -1;
+      while (pdx_at < 0 && cycle < work_at + wait_cycles + 200) begin
+        @(negedge clk);
+        if (ref_maint[r].valid || sys_maint[r].valid || ref_hold[r] || sys_hold[r]) begin
+          disturbed = 1'b1;
+        end
+        if (maint_ack[r] && pa_issue.cmd == CmdPdx) begin
+          pdx_at    = cycle;
+          pdx_phase = int'(pa_issue.phase);
+        end
+      end
+      if (pdx_at < 0) begin
+        fail($sformatf(
+             "rank %0d: no PDX within %0d cycles of work after a REF", r, wait_cycles + 200));
+        continue;
+      end
+      if (disturbed) continue;
+
+      slack = ExitSlack + (lp ? LpExitCycles + wake_max : 0);
+      if (!soft_rank) begin
+        hard_seen++;
+        rfc_hard_cases++;
+        if (pdx_at > work_at + slack) begin
+          fail($sformatf(
+               "hard rank %0d: work %0d cycles after a REF, PDX %0d cycles after it",
+               r,
+               delay,
+               pdx_at - work_at
+               ));
+        end
+      end else if (before_end) begin
+        early++;
+        rfc_early_cases++;
+        if (pdx_at < ref_at + wait_cycles + 2 || pdx_at > ref_at + wait_cycles + 1 + ExitSlack) begin
+          fail($sformatf(
+               "rank %0d: work %0d cycles after a REF, PDX after %0d cycles, wanted %0d to %0d",
+               r,
+               delay,
+               pdx_at - ref_at,
+               wait_cycles + 2,
+               wait_cycles + 1 + ExitSlack
+               ));
+        end
+        if (4 * pdx_at + pdx_phase + int'(cfg.timing.xp) >
+            4 * ref_at + ref_phase + int'(cfg.timing.rfc)) begin
+          fail($sformatf(
+               "rank %0d: tXP of the deferred PDX ends %0d nCK after tRFC",
+               r,
+               4 * (pdx_at - ref_at) + pdx_phase - ref_phase + int'(cfg.timing.xp) -
+                         int'(cfg.timing.rfc)
+               ));
+        end
+      end else begin
+        after++;
+        rfc_after_cases++;
+        if (pdx_at > work_at + slack) begin
+          fail($sformatf(
+               "rank %0d: work %0d cycles after a REF, PDX %0d cycles after the work",
+               r,
+               delay,
+               pdx_at - work_at
+               ));
+        end
+      end
+      wait (pending[r] == 1'b0);
+    end
+
+    if (early < 4) fail($sformatf("only %0d soft exits with work inside tRFC", early));
+    if (after < 2) fail($sformatf("only %0d soft exits with work after the REF wait", after));
+    if (hard != '0 && hard_seen == 0) fail("no directed exit of a hard rank after a REF");
+    @(negedge clk);
+    ref_gap   <= gap_before;
+    update_on <= 1'b1;
+  endtask
+
+  // ===========================================================================
   // Test
   // ===========================================================================
   int unsigned seed;
@@ -533,10 +691,15 @@ module tb_pwr;
     wait (pending == '0);
     run(3000);
 
+    rfc_exit_cases(1'b0);
+    rfc_exit_cases(1'b1);
+    run(1000);
+
     if (pde_count == 0) fail("no power-down entry in the whole run");
     if (scrub_cycles == 0) fail("no scrub phase in the whole run");
     if (pde_scrub_count == 0) fail("no power-down entry within PD_IDLE cycles of a scrub read");
     if (pde_rfc_count == 0) fail("no power-down entry inside tRFC of a REF");
+    if (rfc_exit_count == 0) fail("no power-down exit waited for tRFC of a REF");
     if (SelfRefresh && xsdll_seen == 0) fail("no self-refresh exit to time tXSDLL from");
     if (SelfRefresh && soft_ranks != '0 && slot_sre_count == 0) begin
       fail("no self-refresh entry after a REF of a refresh slot");
@@ -559,6 +722,9 @@ module tb_pwr;
     $display(
         "tb_pwr: %0d power-down entries within PD_IDLE cycles of a scrub read, %0d inside tRFC",
         pde_scrub_count, pde_rfc_count);
+    $display("tb_pwr: %0d exits waited for tRFC, directed %0d inside and %0d after the wait",
+             rfc_exit_count, rfc_early_cases, rfc_after_cases);
+    $display("tb_pwr: %0d directed exits of hard ranks after a REF", rfc_hard_cases);
     if (pwr_tb_pkg::failures != 0) begin
       $display("tb_pwr: %0d design assertions failed", pwr_tb_pkg::failures);
     end
