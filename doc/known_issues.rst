@@ -26,15 +26,17 @@ The table lists the tests that fail on this version.
      - Reason
    * - ``target3_burst`` seed 1, full build and BUILD=min
      - Target 3 is missed under this idle pattern, a 1 KiB burst per soft
-       port every 352 cycles. CKE-low residency of rank 3 is @FULL@ % in
-       the full build and @MIN@ % in BUILD=min against 85 %, with no
+       port every 352 cycles. CKE-low residency of rank 3 is 74.5 % in
+       the full build and 73.2 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst SEED=1``). The map of the test places the 16 lines
        of a burst in one bank, so a pair of bursts needs 40 to 83 awake
        cycles by the device timing alone, about 65 of 352 on average, which
        caps the residency near 81.5 % (section 13 of the specification).
        The full build also loses time to the write drain at WR_HIGH 16,
-       which holds a read burst behind a write burst.@MINNOTE@
+       which holds a read burst behind a write burst. In BUILD=min two write
+       bursts to two rows of one bank still take a PRE and ACT per line, up
+       to 554 cycles per pair.
 
 1.2 Missed targets
 ------------------
@@ -107,6 +109,11 @@ failing test shows.
        starts within seven cycles of a commit uses the old slot length, and
        the scrub abort delay follows a commit up to five cycles late
        (sections 14.1 and 14.2 of the specification).
+   * - BUILD=min intake with partial writes
+     - With three or more soft ports, each line taken while a waiting partial
+       write is kept out by full RMW entries can let up to N - 2 more lines
+       of other ports ahead of it (section 16.4 of the specification). The
+       soft bench checks this bound.
    * - Woken rank after init
      - A used rank that the init table left with CKE low is woken with a PDX
        at the end of init but has had none of the table's mode-register
