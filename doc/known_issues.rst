@@ -51,20 +51,21 @@ The table lists the requirements' figures that are not met.
      - Status
    * - 400 MHz, whole controller
      - Missed after three attempts. ``make synth`` of the eight-port
-       controller reports WNS -186.5 ps at ideal clocks with 185 failing
-       endpoints, and +22.5 ps by the layout estimate (806,302 cells,
-       167,853 um2), on the revision with the slot-length stages and before
-       the power-down exit wait. The best figure at ideal clocks was -178.4
-       ps, on an earlier revision before the maintenance changes. The
-       slot-length paths of the commit check, the refresh unit and the
-       scrubber no longer fail. The worst paths run from the command
-       decision of vd_arb into vd_pwr (-186.5 ps), vd_hcmd (-127.9 ps),
-       vd_ref_upd (-102.6 ps) and vd_ref (-89.7 ps), and within vd_arb from
-       the timing state to the CAS slots (-83.2 ps). Two local paths also
-       fail, in an AXI port (-61.1 ps) and in the soft pool's order matrix
-       (-49.8 ps). Closing the decision paths needs a registered copy of the
-       decision for each consumer, which moves the command and maintenance
-       events by a cycle and changes terms of section 12, and was not done.
+       controller reports WNS -144.4 ps at ideal clocks with 292
+       failing endpoints, and +17.7 ps by the layout estimate (806,629
+       cells, 167,777 um2). The slot-length paths of the commit check, the
+       refresh unit and the scrubber no longer fail. The worst paths run from
+       the refresh credit of vd_ref into the maintenance slots of vd_arb
+       (-144.4 ps), and from the command decision of vd_arb into the update
+       slot mask of vd_ref_upd (-133.6 ps), the head registers of vd_hcmd
+       (-123.5 ps), the tXSDLL count of vd_pwr (-88.5 ps), the PRE/ACT
+       pipeline of vd_dfi (-67.5 ps) and the refresh credit of vd_ref (-52.0
+       ps). One local path of an AXI port's read side also fails (-117.7
+       ps). The ideal-clock figure has moved by up to 100 ps between runs on
+       paths that did not change. Closing the decision paths needs a
+       registered copy of the decision for each consumer, which moves the
+       command and maintenance events by a cycle and changes terms of
+       section 12 of the specification, and was not done.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` above. The other two idle patterns meet it.
 
