@@ -103,7 +103,7 @@ failing test shows.
      - ``make formal`` checks CAS issue at shallow depths. The first CAS
        issues at step 10, so the hard task (depth 12) and the soft task
        (depth 11) check it over two and one steps. ``make formal-deep``
-       checks depths 24 and 18, and ``make formal-induction`` (about 31
+       checks depths 24 and 18, and ``make formal-induction`` (17 to 31
        minutes) is outside CI.
    * - Slot length after a commit
      - The slot-length terms take seven register stages. A refresh slot that
