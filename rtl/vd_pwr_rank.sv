@@ -435,7 +435,7 @@ module vd_pwr_rank
   `VD_COVER(c_sr_exit_request, own_ack && ack_cmd_i == CmdSrx && !sr_req_i && !sr_en_i, clk_i,
             rst_ni)
   `VD_COVER(c_sr_exit_idle, own_ack && ack_cmd_i == CmdSrx && !sr_req_i && sr_en_i, clk_i, rst_ni)
-  `VD_COVER(c_exit_held_for_rfc, rfc_wait && pending_i && !held, clk_i, rst_ni)
+  `VD_COVER(c_exit_held_for_rfc, rfc_held, clk_i, rst_ni)
   `VD_COVER(c_exit_after_rfc_wait, own_ack && ack_cmd_i == CmdPdx && $past(rfc_wait && pending_i),
             clk_i, rst_ni)
 

@@ -86,7 +86,6 @@ module pwr_checker
   longint                idle_least [NumRanks];
   bit                    own_prior_q[NumRanks];
   longint                rfc_free   [NumRanks];
-  longint                ref_nck    [NumRanks];
   longint                held_since [NumRanks];
   bit                    pdx_shown_q[NumRanks];
   bit                    pending_q  [NumRanks];
@@ -169,7 +168,6 @@ module pwr_checker
         exit_since[r]    = -1;
         exit_lp[r]       = 1'b0;
         rfc_free[r]      = Never;
-        ref_nck[r]       = Never;
         held_since[r]    = -1;
         pdx_shown_q[r]   = 1'b0;
         pending_q[r]     = 1'b0;
@@ -359,7 +357,6 @@ module pwr_checker
             last_ref[r]    = nck;
             last_ref_at[r] = cycle_i;
             rfc_free[r]    = cycle_i + rfc_wait() + 1;
-            ref_nck[r]     = nck;
             if (owed[r] && slot_ref) slot_owed[r] = 1'b1;
             owed[r] = 1'b0;
             if (pa_issue_i.src == SrcMaint && !ref_ack_i[r] && !sys_ack_i[r]) begin
@@ -484,9 +481,9 @@ module pwr_checker
           if (exit_since[r] < free_at(r)) begin
             rfc_exit_count_o++;
             if (!exit_lp[r]) begin
-              rule(last_pdx[r] + longint'(t.xp) <= ref_nck[r] + longint'(t.rfc), r, $sformatf(
+              rule(last_pdx[r] + longint'(t.xp) <= last_ref[r] + longint'(t.rfc), r, $sformatf(
                    "deferred PDX ends tXP %0d nCK after tRFC",
-                   last_pdx[r] + longint'(t.xp) - ref_nck[r] - longint'(t.rfc)
+                   last_pdx[r] + longint'(t.xp) - last_ref[r] - longint'(t.rfc)
                    ));
             end
           end

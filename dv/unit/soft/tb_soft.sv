@@ -1089,6 +1089,19 @@ module tb_soft;
     drain();
   endtask
 
+  // Map h3s1 with soft rank 3 alone and the given scheduler settings
+  task automatic map_start(input vd_reg_pkg::soft_cfg_t sched);
+    cfg           = '0;
+    cfg.rank_hard = MapRankHard;
+    cfg.port      = MapPorts;
+    cfg.timing    = TimingSet;
+    cfg.dfi       = TimingDfi;
+    cfg.sched     = sched;
+    soft_ranks.delete();
+    soft_ranks.push_back(2'd3);
+    for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
+  endtask
+
   // Sequential streams through the soft window of map h3s1: a read and a
   // write stream per port, each starting in a bank group of its own at a
   // random row. In bursts, a port sends 4 to 15 lines of one direction at a
@@ -1102,22 +1115,10 @@ module tb_soft;
     if (!$value$plusargs("HIGH=%d", stream_high)) stream_high = 14;
     if (!$value$plusargs("LOW=%d", stream_low)) stream_low = 6;
 
-    phase = PhaseStream;
+    phase     = PhaseStream;
     burst_mix = mixed;
-    cfg = '0;
-    cfg.rank_hard = MapRankHard;
-    cfg.port = MapPorts;
-    cfg.timing = TimingSet;
-    cfg.dfi = TimingDfi;
-    cfg.sched = '{
-        age_cap: 8'(stream_age),
-        wr_high: 5'(stream_high),
-        wr_low: 5'(stream_low),
-        qos_age: 8'd0
-    };
-    soft_ranks.delete();
-    soft_ranks.push_back(2'd3);
-    for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
+    map_start('{age_cap: 8'(stream_age), wr_high: 5'(stream_high), wr_low: 5'(stream_low),
+              qos_age: 8'd0});
     req_rate = 100;
     for (int i = 0; i < 2; i++) begin
       int p;
@@ -1169,16 +1170,8 @@ module tb_soft;
 
   // Soft rank 3 of map h3s1 alone, with every candidate decided at once
   task automatic directed_start(input vd_reg_pkg::soft_cfg_t sched, input bit arbiter);
-    phase         = PhaseDirected;
-    cfg           = '0;
-    cfg.rank_hard = MapRankHard;
-    cfg.port      = MapPorts;
-    cfg.timing    = TimingSet;
-    cfg.dfi       = TimingDfi;
-    cfg.sched     = sched;
-    soft_ranks.delete();
-    soft_ranks.push_back(2'd3);
-    for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
+    phase = PhaseDirected;
+    map_start(sched);
     cas_rate   = 100;
     pa_rate    = 100;
     noise_rate = 0;
