@@ -223,7 +223,8 @@ module vd_arb_formal
     .rd_block_i (1'b0),
     .cas_issue_o(cas_issue),
     .pa_issue_o (pa_issue),
-    .cas_count_o()
+    .cas_count_o(),
+    .issued_o   ()
   );
 
   vd_arb_props #(

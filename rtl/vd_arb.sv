@@ -31,7 +31,9 @@ module vd_arb
 
     output issue_t cas_issue_o,
     output issue_t pa_issue_o,
-    output issue_t cas_count_o   // CAS decision of the previous cycle, counter fields only
+    output issue_t cas_count_o,  // CAS decision of the previous cycle, counter fields only
+
+    output issued_t [NumIssueCopies-1:0] issued_o
 );
 
   localparam int unsigned RankWidth = $clog2(Ranks);
@@ -176,6 +178,38 @@ module vd_arb
       prev_sel_q <= prev_sel_d;
     end
   end
+
+  // PRE, ACT and maintenance commands of the decision before the previous
+  // one. Their consumers learn of them a cycle late from the issue register,
+  // so a candidate built in that cycle can still show the old bank or rank
+  // state and is dropped as well.
+  typedef struct packed {
+    logic [Ranks-1:0] rank_touch;
+    logic [Ranks-1:0] bank_touch;
+    bg_t              bg;
+    ba_t              ba;
+  } prev2_t;
+
+  prev2_t prev2_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev2_q <= '0;
+    end else begin
+      prev2_q <= '{
+          rank_touch: prev_sel_q.rank_touch,
+          bank_touch: prev_sel_q.bank_touch,
+          bg: prev_pa_q.bg,
+          ba: prev_pa_q.ba
+      };
+    end
+  end
+
+  function automatic logic touched_at(input rank_idx_t rank, input bg_t bg, input ba_t ba);
+    return prev_sel_q.rank_touch[rank] || prev2_q.rank_touch[rank] ||
+        (prev_sel_q.bank_touch[rank] && (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba)) ||
+        (prev2_q.bank_touch[rank] && (prev2_q.bg == bg) && (prev2_q.ba == ba));
+  endfunction
 
   // A head may still show the command that issued last cycle, so it is
   // passed over for one cycle.
@@ -360,7 +394,8 @@ module vd_arb
   // Slots seen from the decision cycle
   // ===========================================================================
   // A slot is dropped when it issued in the previous cycle, or when its bank
-  // or rank took a PRE, ACT or maintenance command then. The second slot
+  // or rank took a PRE, ACT or maintenance command in either of the two
+  // previous cycles. The second slot
   // stands in for a dropped first one. A soft CAS is known by its tag, which
   // names one line of one port. The tags are compared when the slots load,
   // against the slot that the previous CAS of the rank came from, which keeps
@@ -400,8 +435,7 @@ module vd_arb
                   ((slot.src == SrcHard) ? (prev_cas_q.id == slot.id) :
                    (prev_cas_here[r] && (prev_cas_q.cmd == slot.cmd) &&
                     same_line_q[r][k][prev_alt_q[r]]));
-        touched = prev_sel_q.rank_touch[r] || (prev_sel_q.bank_touch[r] &&
-                  (prev_pa_q.bg == slot.bg) && (prev_pa_q.ba == slot.ba));
+        touched = touched_at(rank_idx_t'(r), slot.bg, slot.ba);
         live[k] = slot.valid && !issued && !touched;
 
         effect_phase = prev_cas_here[r] ? prev_sel_q.cas_cas[prev_cas_q.bg==slot.bg][wr] : '0;
@@ -431,11 +465,10 @@ module vd_arb
         bg_t bg;
         ba_t ba;
 
-        bg = pa_slot_q[r][k].bg;
-        ba = pa_slot_q[r][k].ba;
-        act = (pa_slot_q[r][k].cmd == CmdAct);
-        touched = prev_sel_q.rank_touch[r] || (prev_sel_q.bank_touch[r] &&
-                  (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba));
+        bg        = pa_slot_q[r][k].bg;
+        ba        = pa_slot_q[r][k].ba;
+        act       = (pa_slot_q[r][k].cmd == CmdAct);
+        touched   = touched_at(rank_idx_t'(r), bg, ba);
 
         act_phase = '0;
         for (int q = 0; q < NumPhases; q++) begin
@@ -742,6 +775,27 @@ module vd_arb
 
   assign cas_issue_o = cas_issue;
   assign pa_issue_o  = pa_issue;
+
+  // ===========================================================================
+  // Issue register
+  // ===========================================================================
+  // Every consumer but the timing tracker and this unit takes the decision a
+  // cycle late from here. Each group has a copy of its own, so the decision
+  // drives only these flops and synthesis does not merge them into one net
+  // that crosses the die.
+  for (genvar c = 0; c < NumIssueCopies; c++) begin : g_issue
+    (* keep *) issued_t issued_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        issued_q <= '0;
+      end else begin
+        issued_q <= '{cas: cas_issue, pa: pa_issue, ack: NumRanks'(maint_ack_o)};
+      end
+    end
+
+    assign issued_o[c] = issued_q;
+  end
 
   // ===========================================================================
   // Registered copy for the performance counters

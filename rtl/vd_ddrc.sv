@@ -81,6 +81,9 @@ module vd_ddrc
   issue_t                                                     cas_issue;
   issue_t                                                     pa_issue;
   issue_t                                                     cas_count;
+  /* verilator lint_off UNUSEDSIGNAL */
+  issued_t          [                     NumIssueCopies-1:0] issued;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   vd_csr u_csr (
     .pclk_i        (pclk_i),
@@ -440,7 +443,8 @@ module vd_ddrc
     .rd_block_i (rd_block),
     .cas_issue_o(cas_issue),
     .pa_issue_o (pa_issue),
-    .cas_count_o(cas_count)
+    .cas_count_o(cas_count),
+    .issued_o   (issued)
   );
 
   // ===========================================================================

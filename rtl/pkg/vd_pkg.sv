@@ -195,6 +195,25 @@ package vd_pkg;
     logic [PoolIdxWidth-1:0] id;
   } issue_t;
 
+  // Decision of one cycle, as the consumers take it from the issue register
+  typedef struct packed {
+    issue_t              cas;
+    issue_t              pa;
+    logic [NumRanks-1:0] ack;  // maintenance request of the rank taken
+  } issued_t;
+
+  // Consumer groups, each with its own copy of the issue register
+  typedef enum logic [2:0] {
+    CopyHcmd = 3'd0,
+    CopySoft = 3'd1,
+    CopyDp   = 3'd2,
+    CopyRef  = 3'd3,
+    CopyPwr  = 3'd4,
+    CopyDfi  = 3'd5
+  } issue_copy_e;
+
+  localparam int unsigned NumIssueCopies = 6;
+
   // Maintenance command request for one rank
   typedef struct packed {
     logic valid;

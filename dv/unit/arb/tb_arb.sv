@@ -52,7 +52,8 @@ module tb_arb;
     .rd_block_i (rd_block),
     .cas_issue_o(cas_issue),
     .pa_issue_o (pa_issue),
-    .cas_count_o()
+    .cas_count_o(),
+    .issued_o   ()
   );
 
 

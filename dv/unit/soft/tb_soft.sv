@@ -153,7 +153,9 @@ module tb_soft;
     .maint_ack_o(maint_ack),
     .rd_block_i (1'b0),
     .cas_issue_o(arb_cas),
-    .pa_issue_o (arb_pa)
+    .pa_issue_o (arb_pa),
+    .cas_count_o(),
+    .issued_o   ()
   );
 
   assign cas_issue = use_arb ? arb_cas : stub_cas;
