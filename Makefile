@@ -92,7 +92,8 @@ ifeq ($(TEST),)
 test:
 	bash dv/run_regression.sh dv/unit/regression.list dv/tests/regression.list \
 	  dv/tests/soft.list dv/tests/scrub.list dv/tests/bound.list \
-	  dv/tests/review.list dv/tests/cover.list dv/tests/ports4.list
+	  dv/tests/review.list dv/tests/cover.list dv/tests/ports4.list \
+	  dv/tests/stage.list
 else ifneq ($(filter unit_%,$(TEST)),)
 test:
 	@mkdir -p $(RUN_DIR)

@@ -4,7 +4,7 @@
 
 COV_LISTS    ?= dv/tests/regression.list dv/tests/soft.list dv/tests/scrub.list \
                 dv/tests/bound.list dv/tests/review.list dv/tests/cover.list \
-                dv/tests/ports4.list dv/unit/regression.list
+                dv/tests/ports4.list dv/tests/stage.list dv/unit/regression.list
 COV_JOBS     ?= $(shell nproc)
 
 # The min:4 lines of ports4.list run in the simulator only. Their build costs

@@ -257,5 +257,6 @@ module tb_top;
   `include "vd_bound_tests.svh"
   `include "vd_review_tests.svh"
   `include "vd_cover_tests.svh"
+  `include "vd_stage_tests.svh"
 
 endmodule

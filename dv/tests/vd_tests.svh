@@ -47,6 +47,7 @@ initial begin
       if (!found) bound_tests(test_name, found);
       if (!found) review_tests(test_name, found);
       if (!found) cover_tests(test_name, found);
+      if (!found) stage_tests(test_name, found);
       if (!found) test_fail($sformatf("unknown test %s", test_name));
     end
   endcase
