@@ -52,7 +52,7 @@ covers it.
      - Every source registers its best two candidates, drops the one that
        issued and lets the second stand in.
      - unit_arb (two requestors of one rank back to back), soft_back_to_back,
-       target4_stream
+       target4_stream, stage_b2b_cas
    * - 5
      - The decision loop with bypass maximum, window compare, arbitration,
        phase placement and timing update needs about 2.95 ns against 2.5 ns.
@@ -88,7 +88,8 @@ covers it.
        and a candidate whose bank was precharged or activated in the previous
        cycle is dropped.
      - unit_arb, soft_age_cap (row hits and an older miss to one bank),
-       soft_random, the device model in every test
+       soft_random, stage_soft_pre_reopen (a line to the row that a PRE has
+       just closed), the device model in every test
    * - 9
      - Two reads a cycle apart and the first one returns a cycle late. Its
        data lands in the second read's window, passes ECC and returns with
