@@ -35,19 +35,30 @@ localparam int SoftPickDelay = 2;
 // ===========================================================================
 // Port events
 // ===========================================================================
-// Cycles of every AR handshake and every hard start pulse, in the cycle
-// numbering of the maintenance monitor
+// Cycles of every AR handshake, last W beat and hard start pulse, in the
+// cycle numbering of the maintenance monitor
 longint unsigned stage_ar    [NumPorts][$];
+longint unsigned stage_wlast [NumPorts][$];
 longint unsigned stage_accept[NumPorts][$];
 
 always @(posedge clk) begin
   if (rst_n) begin
     for (int p = 0; p < NumPorts; p++) begin
       if (axi_req[p].ar_valid && axi_rsp[p].ar_ready) stage_ar[p].push_back(now_cycle);
+      if (axi_req[p].w_valid && axi_rsp[p].w_ready && axi_req[p].w.last) begin
+        stage_wlast[p].push_back(now_cycle);
+      end
       if (trace_start[p]) stage_accept[p].push_back(now_cycle);
     end
   end
 end
+
+// Cycle in which a line of a port had its address, for a read, or all its
+// data, for a write, counted back from the latest line
+function automatic longint line_arrival(int unsigned port, bit write, int unsigned back);
+  if (write) return longint'(stage_wlast[port][stage_wlast[port].size()-1-back]);
+  return longint'(stage_ar[port][stage_ar[port].size()-1-back]);
+endfunction
 
 function automatic int unsigned ar_count(int unsigned port, longint lo, longint hi);
   int unsigned n;
@@ -167,13 +178,18 @@ endfunction
 // ===========================================================================
 // Soft line timing
 // ===========================================================================
-// Cycles from the AR handshake of a row hit on an idle soft rank to its RD
-// on the DFI. The line is read once to open its row, then timed.
-task automatic soft_hit_delay(int unsigned port, addr_t line, output int unsigned delay);
+task automatic stage_soft_line(int unsigned port, bit write, id_t id, addr_t line);
+  if (write) soft_write_line(port, id, line);
+  else soft_read_line(port, id, line);
+endtask
+
+// Cycles from the arrival of a row hit on an idle soft rank (line_arrival)
+// to its CAS on the DFI. The line is read once to open its row, then timed.
+task automatic soft_hit_delay(int unsigned port, addr_t line, bit write, output int unsigned delay);
   /*verilator no_inline_task*/
   int unsigned cycles;
-  longint      ar;
-  longint      rd;
+  longint      arrival;
+  longint      cas;
   dram_loc_t   loc;
 
   loc = soft_loc(port, line);
@@ -181,16 +197,17 @@ task automatic soft_hit_delay(int unsigned port, addr_t line, output int unsigne
   wait_port_answered(port, 5000, "soft read opening its row", cycles);
   repeat (40) @(posedge clk);
   @(negedge clk);
-  soft_read_line(port, 8'h3B, line);
+  stage_soft_line(port, write, 8'h3B, line);
   wait_port_answered(port, 5000, "soft row hit", cycles);
-  ar = longint'(stage_ar[port][$]);
-  rd = u_maint.first_after(loc.rank, CmdRd, ar);
-  test_check(rd > ar, "no RD for the timed soft row hit");
-  delay = (rd > ar) ? int'(rd - ar) : 0;
-  $display("%s: a soft row hit reaches the DFI %0d cycles after its AR", test_name, delay);
+  arrival = line_arrival(port, write, 0);
+  cas     = u_maint.first_after(loc.rank, write ? CmdWr : CmdRd, arrival);
+  test_check(cas > arrival, "no CAS for the timed soft row hit");
+  delay = (cas > arrival) ? int'(cas - arrival) : 0;
+  $display("%s: a soft row hit %s reaches the DFI %0d cycles after its %s", test_name,
+           write ? "write" : "read", delay, write ? "last W beat" : "AR");
 endtask
 
-// Cycles from an AR handshake to the pool entry of its line on an idle port
+// Cycles from the arrival of a line to its pool entry on an idle port
 function automatic int pool_lag(int unsigned hit_delay);
   return int'(hit_delay) - StageCmdDelay - SoftPickDelay;
 endfunction
@@ -200,7 +217,9 @@ endfunction
 // ===========================================================================
 // Bank b of rank 3 has row 1 open. A miss to row 2 asks for a PRE, and a
 // line back to row 1 follows it at a swept distance, or goes ahead of it
-// for a negative gap. The offset is the cycle in which the line back enters
+// for a negative gap. Two passes read both lines and a third writes them.
+// The miss comes from port 6 and the line back from port 7, so the write
+// data of the line back does not queue behind that of the miss. The offset is the cycle in which the line back enters
 // the pool, less the decision cycle of the PRE. At offsets 0 and 1 the line
 // is in the pool while the PRE takes effect, and its CAS must wait for a new
 // ACT of row 1. Ahead of the miss, its CAS comes a few cycles before the
@@ -212,9 +231,10 @@ localparam int StageSweepHi = 12;
 task automatic test_stage_soft_pre_reopen();
   /*verilator no_inline_task*/
   cfg_t        cfg;
-  int unsigned hit_delay;
+  int unsigned hit_delay [2];
   int unsigned cycles;
-  int unsigned runs      [int];
+  int unsigned read_runs [int];
+  int unsigned write_runs[int];
   int unsigned reopened;
   int unsigned run;
 
@@ -229,11 +249,14 @@ task automatic test_stage_soft_pre_reopen();
     soft_write_line(6, 8'h40, soft_cell(6, 0, b % 4, b / 4, 2, 0));
   end
   axi_wait(6, 20000);
-  soft_hit_delay(6, soft_cell(6, 0, 0, 0, 1, 0), hit_delay);
+  soft_hit_delay(7, soft_cell(7, 0, 0, 0, 1, 0), 1'b0, hit_delay[0]);
+  soft_hit_delay(7, soft_cell(7, 0, 0, 0, 1, 0), 1'b1, hit_delay[1]);
 
   reopened = 0;
   run      = 0;
-  for (int pass = 0; pass < 2; pass++) begin
+  for (int pass = 0; pass < 3; pass++) begin
+    bit write;
+    write = (pass == 2);
     for (int gap = StageSweepLo; gap <= StageSweepHi; gap++) begin
       int unsigned       bank;
       logic        [3:0] dram_bank;
@@ -244,8 +267,8 @@ task automatic test_stage_soft_pre_reopen();
       dram_loc_t         back_loc;
       longint            lo;
       longint            hi;
-      longint            miss_ar;
-      longint            back_ar;
+      longint            miss_at;
+      longint            back_at;
       longint            pre;
       longint            back_cas;
       longint            offset;
@@ -257,9 +280,9 @@ task automatic test_stage_soft_pre_reopen();
       run++;
       open_line = soft_cell(6, 0, bank % 4, bank / 4, 1, 0);
       miss_line = soft_cell(6, 0, bank % 4, bank / 4, 2, 0);
-      back_line = soft_cell(6, 0, bank % 4, bank / 4, 1, 1);
+      back_line = soft_cell(7, 0, bank % 4, bank / 4, 1, 1);
       miss_loc  = soft_loc(6, miss_line);
-      back_loc  = soft_loc(6, back_line);
+      back_loc  = soft_loc(7, back_line);
       dram_bank = {miss_loc.bg, miss_loc.ba};
 
       // Row 1 open and past tRAS
@@ -271,34 +294,32 @@ task automatic test_stage_soft_pre_reopen();
       @(negedge clk);
       lo = longint'(now_cycle);
       if (gap < 0) begin
-        soft_read_line(6, 8'h43, back_line);
+        stage_soft_line(7, write, 8'h43, back_line);
         repeat (-gap) @(negedge clk);
-        soft_read_line(6, 8'h42, miss_line);
+        stage_soft_line(6, write, 8'h42, miss_line);
       end else begin
-        soft_read_line(6, 8'h42, miss_line);
+        stage_soft_line(6, write, 8'h42, miss_line);
         repeat (gap) @(negedge clk);
-        soft_read_line(6, 8'h43, back_line);
+        stage_soft_line(7, write, 8'h43, back_line);
       end
-      wait_port_answered(6, 5000, "miss and line back to row 1", cycles);
+      wait_port_answered(6, 5000, "row miss", cycles);
+      wait_port_answered(7, 5000, "line back to row 1", cycles);
       repeat (16) @(posedge clk);
-      hi = longint'(now_cycle);
+      hi       = longint'(now_cycle);
 
-      if (gap < 0) begin
-        back_ar = longint'(stage_ar[6][$-1]);
-        miss_ar = longint'(stage_ar[6][$]);
-      end else begin
-        miss_ar = longint'(stage_ar[6][$-1]);
-        back_ar = longint'(stage_ar[6][$]);
-      end
+      miss_at  = line_arrival(6, write, 0);
+      back_at  = line_arrival(7, write, 0);
       pre      = bank_command_after(3, CmdPre, dram_bank, lo);
       back_cas = line_cas_after(back_loc, lo);
       test_check(pre >= 0, $sformatf("gap %0d: no PRE of bank %0h", gap, dram_bank));
       if (pre < 0) continue;
-      offset = back_ar + pool_lag(hit_delay) - (pre - StageCmdDelay);
-      runs[int'(offset)]++;
+      offset = back_at + pool_lag(hit_delay[write]) - (pre - StageCmdDelay);
+      if (write) write_runs[int'(offset)]++;
+      else read_runs[int'(offset)]++;
       $display(
-          "stage_soft_pre_reopen: gap %0d: miss AR %0d, line back AR %0d, PRE %0d, offset %0d, rank 3: %s",
-          gap, miss_ar, back_ar, pre, offset, u_maint.commands_in(3, lo, hi));
+          "stage_soft_pre_reopen: %s gap %0d: miss in %0d, line back in %0d, PRE %0d, offset %0d, rank 3: %s",
+          write ? "write" : "read", gap, miss_at, back_at, pre, offset, u_maint.commands_in(3, lo,
+                                                                                            hi));
 
       // One CAS per line, and the line back after the PRE needs a new ACT
       miss_count = line_cas_in(miss_loc, lo, hi);
@@ -315,7 +336,7 @@ task automatic test_stage_soft_pre_reopen();
         bit reopen;
         reopen = row_opened_between(3, dram_bank, back_loc.row, pre, back_cas);
         test_check(reopen, $sformatf(
-                   "gap %0d: RD of row 1 in cycle %0d after the PRE of bank %0h in cycle %0d without an ACT",
+                   "gap %0d: CAS of row 1 in cycle %0d after the PRE of bank %0h in cycle %0d without an ACT",
                    gap,
                    back_cas,
                    dram_bank,
@@ -326,10 +347,16 @@ task automatic test_stage_soft_pre_reopen();
     end
   end
 
-  foreach (runs[offset]) begin
-    $display("stage_soft_pre_reopen: offset %0d reached in %0d runs", offset, runs[offset]);
+  foreach (read_runs[offset]) begin
+    $display("stage_soft_pre_reopen: reads: offset %0d reached in %0d runs", offset,
+             read_runs[offset]);
   end
-  test_check(runs.exists(0) && runs.exists(1), "the sweep missed offset 0 or offset 1");
+  foreach (write_runs[offset]) begin
+    $display("stage_soft_pre_reopen: writes: offset %0d reached in %0d runs", offset,
+             write_runs[offset]);
+  end
+  test_check(read_runs.exists(0) && read_runs.exists(1), "the read sweep missed offset 0 or 1");
+  test_check(write_runs.exists(0) && write_runs.exists(1), "the write sweep missed offset 0 or 1");
   test_check(reopened > 0, "no line went back to a row closed by the PRE before it");
   check_counters();
 endtask
@@ -402,7 +429,7 @@ task automatic stage_slot_setup(output int unsigned hit_delay);
   preload_all(1, 8);
   region = '{selects: 1, banks: 4, rows: 1, cols: 64};
   soft_preload(6, region);
-  soft_hit_delay(6, soft_cell(6, 0, 0, 0, 0, 5), hit_delay);
+  soft_hit_delay(6, soft_cell(6, 0, 0, 0, 0, 5), 1'b0, hit_delay);
 endtask
 
 // Lines of hard rank 0 and soft rank 3 in the controller when a PREA is
