@@ -207,7 +207,9 @@ task automatic soft_hit_delay(int unsigned port, addr_t line, bit write, output 
            write ? "write" : "read", delay, write ? "last W beat" : "AR");
 endtask
 
-// Cycles from the arrival of a line to its pool entry on an idle port
+// Cycles from the arrival of a line to its pool entry on an idle port. A
+// pool offset against a decision taken from the DFI does not depend on
+// CmdDelay, which cancels.
 function automatic int pool_lag(int unsigned hit_delay);
   return int'(hit_delay) - StageCmdDelay - SoftPickDelay;
 endfunction
@@ -217,14 +219,16 @@ endfunction
 // ===========================================================================
 // Bank b of rank 3 has row 1 open. A miss to row 2 asks for a PRE, and a
 // line back to row 1 follows it at a swept distance, or goes ahead of it
-// for a negative gap. Two passes read both lines and a third writes them.
-// The miss comes from port 6 and the line back from port 7, so the write
-// data of the line back does not queue behind that of the miss. The offset is the cycle in which the line back enters
+// for a negative gap. The offset is the cycle in which the line back enters
 // the pool, less the decision cycle of the PRE. At offsets 0 and 1 the line
 // is in the pool while the PRE takes effect, and its CAS must wait for a new
 // ACT of row 1. Ahead of the miss, its CAS comes a few cycles before the
-// PRE, which waits for tRTP.
-// Each run checks that each of the two lines has exactly one CAS.
+// PRE, which waits for tRTP. Each run checks that each of the two lines has
+// exactly one CAS.
+//
+// Two passes read both lines and a third writes them. The miss comes from
+// port 6 and the line back from port 7, so the write data of the line back
+// does not queue behind that of the miss.
 localparam int StageSweepLo = -4;
 localparam int StageSweepHi = 12;
 
