@@ -226,8 +226,7 @@ module vd_ddrc
     .req_ready_o(soft_req_ready),
     .soft_cas_o (pool_cas),
     .soft_pa_o  (pool_pa),
-    .cas_issue_i(cas_issue),
-    .pa_issue_i (pa_issue),
+    .issued_i   (issued[CopySoft]),
     .rmw_done_i (rmw_done),
     .busy_o     (soft_busy)
   );

@@ -24,11 +24,10 @@ module vd_soft
     output cand_t [NumRanks-1:0][1:0] soft_cas_o,
     output cand_t [NumRanks-1:0][1:0] soft_pa_o,
 
-    // Decisions of this cycle and RMW completions
-    // The column and the CAS phase play no part here
+    // Decision of the previous cycle and RMW completions
+    // The acknowledges and the CAS phase play no part here
     /* verilator lint_off UNUSEDSIGNAL */
-    input issue_t    cas_issue_i,
-    input issue_t    pa_issue_i,
+    input issued_t   issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input rmw_done_t rmw_done_i,
 
@@ -37,48 +36,41 @@ module vd_soft
 );
 
   // ===========================================================================
-  // Previous decisions
+  // Issue register
   // ===========================================================================
-  // Decisions reach the pool one cycle late, which keeps the arbiter's
-  // decision path short. The pool masks what they touched meanwhile.
-  cas_prev_t cas_prev_q;
-  pa_prev_t  pa_prev_q;
-  phase_t    pa_phase_q;
+  // The issue register holds the decision of the previous cycle. The pool
+  // applies it to the candidates it chooses in this cycle as if it were
+  // already in its state, and the candidates chosen before it are filtered
+  // on their way out.
+  cas_prev_t cas_prev;
+  pa_prev_t  pa_prev;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cas_prev_q <= '0;
-      pa_prev_q  <= '0;
-      pa_phase_q <= '0;
-    end else begin
-      cas_prev_q <= '{
-          valid: cas_issue_i.valid && (cas_issue_i.src == SrcSoft),
-          write: (cas_issue_i.cmd == CmdWr),
-          rank: cas_issue_i.rank,
-          bg: cas_issue_i.bg,
-          port: cas_issue_i.tag.port,
-          slot: cas_issue_i.tag.slot,
-          rmw: cas_issue_i.tag.rmw
+  assign cas_prev = '{
+          valid: issued_i.cas.valid && (issued_i.cas.src == SrcSoft),
+          write: (issued_i.cas.cmd == CmdWr),
+          rank: issued_i.cas.rank,
+          bg: issued_i.cas.bg,
+          port: issued_i.cas.tag.port,
+          slot: issued_i.cas.tag.slot,
+          rmw: issued_i.cas.tag.rmw
       };
-      pa_prev_q <= '{
-          valid: pa_issue_i.valid && (pa_issue_i.cmd inside {CmdAct, CmdPre, CmdPrea}),
-          act: (pa_issue_i.cmd == CmdAct),
-          all: (pa_issue_i.cmd == CmdPrea),
-          rank: pa_issue_i.rank,
-          bg: pa_issue_i.bg,
-          ba: pa_issue_i.ba,
-          row: pa_issue_i.row
+
+  assign pa_prev = '{
+          valid: issued_i.pa.valid && (issued_i.pa.cmd inside {CmdAct, CmdPre, CmdPrea}),
+          act: (issued_i.pa.cmd == CmdAct),
+          all: (issued_i.pa.cmd == CmdPrea),
+          rank: issued_i.pa.rank,
+          bg: issued_i.pa.bg,
+          ba: issued_i.pa.ba,
+          row: issued_i.pa.row
       };
-      pa_phase_q <= pa_issue_i.phase;
-    end
-  end
 
   // ACT to CAS wait in cycles. A candidate picked in cycle c is decided in
   // c + 2 at the earliest, hence the offset of four.
   logic [7:0] rcd_cycles;
   rcd_t       act_wait;
 
-  assign rcd_cycles = 8'(({2'b00, cfg_i.timing.rcd} + 10'(pa_phase_q)) >> 2);
+  assign rcd_cycles = 8'(({2'b00, cfg_i.timing.rcd} + 10'(issued_i.pa.phase)) >> 2);
   assign act_wait   = (rcd_cycles <= 8'd4) ? '0 :
                       (rcd_cycles - 8'd4 > 8'(2 ** RcdWidth - 1)) ? '1 :
                       rcd_t'(rcd_cycles - 8'd4);
@@ -294,7 +286,7 @@ module vd_soft
   vd_soft_bank u_bank (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),
-    .pa_prev_i    (pa_prev_q),
+    .pa_prev_i    (pa_prev),
     .act_wait_i   (act_wait),
     .lookup_rank_i(ins_line_q.rank),
     .lookup_bank_i({ins_line_q.bg, ins_line_q.ba}),
@@ -330,8 +322,8 @@ module vd_soft
     .ins_open_i      (ins_open),
     .ins_hit_i       (ins_hit),
     .ins_wait_i      (ins_wait),
-    .cas_prev_i      (cas_prev_q),
-    .pa_prev_i       (pa_prev_q),
+    .cas_prev_i      (cas_prev),
+    .pa_prev_i       (pa_prev),
     .act_wait_i      (act_wait),
     .rmw_done_i      (rmw_done_i),
     .valid_o         (valid),
@@ -520,10 +512,12 @@ module vd_soft
   // ===========================================================================
   // Candidates towards the arbiter
   // ===========================================================================
-  // A registered candidate that issued, or whose bank took a PRE, ACT or
-  // PREA, in the previous cycle is dropped here. The arbiter drops those of
-  // the cycle after. The next candidates move up, except behind an aged
-  // candidate or in FCFS order, where a dropped bank stops the rank.
+  // A registered candidate was chosen before the command in the issue
+  // register reached the pool. It is dropped here when that command was its
+  // own CAS or a PRE, ACT or PREA of its bank. The arbiter drops those of the
+  // cycle in which they are offered. The next candidates move up, except
+  // behind an aged candidate or in FCFS order, where a dropped bank stops the
+  // rank.
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       cand_t       [CasCands-1:0] cas_keep;
@@ -532,17 +526,17 @@ module vd_soft
       logic                       stop;
       int unsigned                n;
 
-      rank_touched = pa_prev_q.valid && (pa_prev_q.rank == rank_t'(r));
+      rank_touched = pa_prev.valid && (pa_prev.rank == rank_t'(r));
       stop         = 1'b0;
       for (int k = 0; k < CasCands; k++) begin
         cand_t c;
         logic  touched;
         logic  issued;
         c = cas_cand_q[r][k];
-        touched = rank_touched && (pa_prev_q.all || (pa_prev_q.bg == c.bg && pa_prev_q.ba == c.ba));
-        issued  = cas_prev_q.valid && (cas_prev_q.rank == rank_t'(r)) &&
-                  (cas_prev_q.write == (c.cmd == CmdWr)) && (cas_prev_q.port == c.tag.port) &&
-                  (cas_prev_q.slot == c.tag.slot) && (cas_prev_q.rmw == c.tag.rmw);
+        touched = rank_touched && (pa_prev.all || (pa_prev.bg == c.bg && pa_prev.ba == c.ba));
+        issued  = cas_prev.valid && (cas_prev.rank == rank_t'(r)) &&
+                  (cas_prev.write == (c.cmd == CmdWr)) && (cas_prev.port == c.tag.port) &&
+                  (cas_prev.slot == c.tag.slot) && (cas_prev.rmw == c.tag.rmw);
         if (c.valid && touched && (!SoftReorder || cas_aged_q[r][k])) stop = 1'b1;
         cas_keep[k]       = c;
         cas_keep[k].valid = c.valid && !touched && !issued && !stop;
@@ -552,8 +546,8 @@ module vd_soft
         c = pa_cand_q[r][k];
         pa_keep[k] = c;
         pa_keep[k].valid = c.valid && !(rank_touched &&
-                                        (pa_prev_q.all || (pa_prev_q.bg == c.bg &&
-                                                           pa_prev_q.ba == c.ba)));
+                                        (pa_prev.all || (pa_prev.bg == c.bg &&
+                                                           pa_prev.ba == c.ba)));
       end
 
       soft_cas_o[r] = '0;
@@ -608,7 +602,7 @@ module vd_soft
   `VD_ASSERT(a_rmw_free_busy, (rmw_free & ~rmw_busy_q) == '0, clk_i, rst_ni)
   `VD_ASSERT(
       a_soft_rank_only,
-      !(cas_issue_i.valid && cas_issue_i.src == SrcSoft) || !cfg_i.rank_hard[cas_issue_i.rank],
+      !(issued_i.cas.valid && issued_i.cas.src == SrcSoft) || !cfg_i.rank_hard[issued_i.cas.rank],
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
   `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
@@ -619,6 +613,42 @@ module vd_soft
     `VD_ASSERT(a_wait_idle, !req_valid_i[p] || grant[p] |=> wait_q[p] == '0, clk_i, rst_ni)
   end
   `VD_ASSERT_KNOWN(a_busy_known, busy_o, clk_i, rst_ni)
+
+  // No offer repeats the soft CAS of the issue register, and none is made to
+  // a bank that its PRE, ACT or PREA reached
+  logic [NumRanks-1:0][1:0] offer_issued;
+  logic [NumRanks-1:0][1:0] offer_touched;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      logic rank_hit;
+      rank_hit = issued_i.pa.valid && (issued_i.pa.rank == rank_t'(r)) &&
+                 (issued_i.pa.cmd inside {CmdPre, CmdAct, CmdPrea});
+      for (int k = 0; k < 2; k++) begin
+        logic  cas_valid;
+        logic  pa_valid;
+        bank_t cas_bank;
+        bank_t pa_bank;
+        cas_valid = soft_cas_o[r][k].valid;
+        pa_valid = soft_pa_o[r][k].valid;
+        cas_bank = {soft_cas_o[r][k].bg, soft_cas_o[r][k].ba};
+        pa_bank = {soft_pa_o[r][k].bg, soft_pa_o[r][k].ba};
+        offer_issued[r][k] = cas_valid && issued_i.cas.valid && (issued_i.cas.src == SrcSoft) &&
+                             (issued_i.cas.rank == rank_t'(r)) &&
+                             (issued_i.cas.cmd == soft_cas_o[r][k].cmd) &&
+                             ({issued_i.cas.bg, issued_i.cas.ba} == cas_bank) &&
+                             (issued_i.cas.col == soft_cas_o[r][k].col) &&
+                             (issued_i.cas.tag == soft_cas_o[r][k].tag);
+        offer_touched[r][k] =
+            rank_hit && (((issued_i.pa.cmd == CmdPrea) && (cas_valid || pa_valid)) ||
+                         (cas_valid && {issued_i.pa.bg, issued_i.pa.ba} == cas_bank) ||
+                         (pa_valid && {issued_i.pa.bg, issued_i.pa.ba} == pa_bank));
+      end
+    end
+  end
+
+  `VD_ASSERT(a_offer_not_issued, offer_issued == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_offer_not_touched, offer_touched == '0, clk_i, rst_ni)
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_out_check
     `VD_ASSERT_KNOWN(a_cas_known, {soft_cas_o[r][0].valid, soft_cas_o[r][1].valid}, clk_i, rst_ni)
