@@ -30,8 +30,9 @@ module tb_soft;
   localparam int unsigned FeedCycles = 1500;
   localparam int unsigned FeedCases = 4;
   localparam int unsigned FeedLeast = 20;
+  localparam int unsigned ReopenCases = 7;
   // A shared RMW entry is free to the intake two cycles after the bench
-  // retires its line, because the pool sees the CAS one cycle late
+  // retires its line, because the pool takes the CAS from the issue register
   localparam int unsigned RmwLag = 3;
   localparam int unsigned StreamPorts[2] = '{6, 7};
 
@@ -85,21 +86,24 @@ module tb_soft;
 
   always #1.25 clk = ~clk;
 
-  vd_reg_pkg::cfg_t                     cfg;
-  dram_req_t        [NumPorts-1:0]      req;
-  logic             [NumPorts-1:0]      req_valid;
-  logic             [NumPorts-1:0]      req_ready;
-  cand_t            [NumRanks-1:0][1:0] soft_cas;
-  cand_t            [NumRanks-1:0][1:0] soft_pa;
-  issue_t                               cas_issue;
-  issue_t                               pa_issue;
-  issue_t                               stub_cas;
-  issue_t                               stub_pa;
-  issue_t                               arb_cas;
-  issue_t                               arb_pa;
-  rmw_done_t                            rmw_done;
-  logic             [NumRanks-1:0]      busy;
-  logic                                 use_arb;
+  vd_reg_pkg::cfg_t                           cfg;
+  dram_req_t        [      NumPorts-1:0]      req;
+  logic             [      NumPorts-1:0]      req_valid;
+  logic             [      NumPorts-1:0]      req_ready;
+  cand_t            [      NumRanks-1:0][1:0] soft_cas;
+  cand_t            [      NumRanks-1:0][1:0] soft_pa;
+  issue_t                                     cas_issue;
+  issue_t                                     pa_issue;
+  issue_t                                     stub_cas;
+  issue_t                                     stub_pa;
+  issue_t                                     arb_cas;
+  issue_t                                     arb_pa;
+  issued_t          [NumIssueCopies-1:0]      arb_issued;
+  issued_t                                    stub_issued;
+  issued_t                                    issued;
+  rmw_done_t                                  rmw_done;
+  logic             [      NumRanks-1:0]      busy;
+  logic                                       use_arb;
 
   vd_soft u_dut (
     .clk_i      (clk),
@@ -110,8 +114,7 @@ module tb_soft;
     .req_ready_o(req_ready),
     .soft_cas_o (soft_cas),
     .soft_pa_o  (soft_pa),
-    .cas_issue_i(cas_issue),
-    .pa_issue_i (pa_issue),
+    .issued_i   (issued),
     .rmw_done_i (rmw_done),
     .busy_o     (busy)
   );
@@ -127,6 +130,7 @@ module tb_soft;
   logic        [NumRanks-1:0] arb_hold;
   bit                         soft_stall;
   int                         blocked_bank = -1;
+  int                         pa_release = -1;
   int unsigned                n_read_cas = 0;
 
   assign no_hard  = '0;
@@ -155,11 +159,19 @@ module tb_soft;
     .cas_issue_o(arb_cas),
     .pa_issue_o (arb_pa),
     .cas_count_o(),
-    .issued_o   ()
+    .issued_o   (arb_issued)
   );
 
   assign cas_issue = use_arb ? arb_cas : stub_cas;
   assign pa_issue  = use_arb ? arb_pa : stub_pa;
+
+  // Issue register of the stub, loaded as the arbiter loads its copies
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) stub_issued <= '0;
+    else stub_issued <= '{cas: stub_cas, pa: stub_pa, ack: '0};
+  end
+
+  assign issued = use_arb ? arb_issued[CopySoft] : stub_issued;
 
   // ===========================================================================
   // Bookkeeping
@@ -172,6 +184,7 @@ module tb_soft;
   bit          traffic_on;
   dram_req_t   script                            [       $];
   dram_req_t   port_script                       [NumPorts]             [       $];
+  int unsigned port_due                          [NumPorts];
   int          intake_log                        [       $];
 
   // settings of the current phase
@@ -223,6 +236,9 @@ module tb_soft;
   int unsigned n_soft_pa;
   int unsigned n_prea;
   int unsigned n_noise;
+  int unsigned n_offers;
+  int          reopen_pre;
+  int unsigned take_cycle                        [NumPorts];
   int unsigned n_back_to_back;
   int unsigned n_kept_order;
   int unsigned n_ahead_ends;
@@ -389,7 +405,9 @@ module tb_soft;
   // candidate stands in only for a dropped first one, no PRE or ACT to the
   // bank of the cycle's CAS, and a PREA only on a rank with no command in the
   // previous cycle and no CAS in this one. Timing is left out and commands
-  // come at random rates.
+  // come at random rates. The arbiter also drops a candidate whose bank or
+  // rank took a command two cycles before. The stub does not, so the
+  // scheduler is checked without that margin.
   function automatic bit touched(input cand_t c, input int r);
     if (!prev_pa.valid || prev_pa.rank != rank_t'(r)) return 1'b0;
     return prev_pa.src == SrcMaint ||
@@ -519,6 +537,87 @@ module tb_soft;
   endtask
 
   // ===========================================================================
+  // Offered candidates
+  // ===========================================================================
+  // Every candidate offered in a cycle must be right for the lines and banks
+  // after all commands decided up to the previous cycle, which the issue
+  // register holds, with no help from the arbiter's drop rule.
+  task automatic check_offers();
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        cand_t c;
+        c = soft_cas[r][k];
+        if (c.valid) begin
+          bit        [9:0] key;
+          line_rec_t       rec;
+          bank_t           b;
+          bit              want_write;
+          b = {c.bg, c.ba};
+          n_offers++;
+          key = owner_key(c.tag.port, c.tag.slot, c.cmd == CmdWr || c.tag.rmw);
+          if (cfg.rank_hard[r]) fail($sformatf("rank %0d: soft CAS offered on a hard rank", r));
+          if (!owner.exists(key)) begin
+            fail($sformatf(
+                 "rank %0d: CAS %s offered for no line in flight (port %0d slot %0d)",
+                 r,
+                 c.cmd.name(),
+                 c.tag.port,
+                 c.tag.slot
+                 ));
+            continue;
+          end
+          rec        = inflight[owner[key]];
+          want_write = rec.write && (!rec.partial || rec.step == StepRmwWrite);
+          if (rec.step == StepRmwRead) begin
+            fail($sformatf("line %0d: CAS offered before its old line is stored", rec.seq));
+          end
+          if ((c.cmd == CmdWr) != want_write || c.tag.rmw != rec.partial) begin
+            fail($sformatf("line %0d: CAS %s offered, not its next command", rec.seq, c.cmd.name()
+                 ));
+          end
+          if (rec.rank != rank_t'(r) || rec.bank != b || rec.row != c.row || rec.col != c.col) begin
+            fail($sformatf("line %0d: offered CAS address differs from the line", rec.seq));
+          end
+          if (!bank_open[r][b] || bank_row[r][b] != rec.row) begin
+            fail($sformatf("line %0d: CAS offered to a bank not open on its row", rec.seq));
+          end
+        end
+
+        c = soft_pa[r][k];
+        if (c.valid) begin
+          bank_t b;
+          bit    found;
+          b = {c.bg, c.ba};
+          n_offers++;
+          if (cfg.rank_hard[r])
+            fail($sformatf("rank %0d: soft PRE or ACT offered on a hard rank", r));
+          if ((c.cmd == CmdAct) == bank_open[r][b]) begin
+            fail($sformatf(
+                 "rank %0d bank %0d: %s offered to a bank %s",
+                 r,
+                 b,
+                 c.cmd.name(),
+                 bank_open[r][b] ? "open" : "closed"
+                 ));
+          end
+          found = 1'b0;
+          foreach (inflight[s]) begin
+            line_rec_t rec;
+            rec = inflight[s];
+            if (rec.rank != rank_t'(r) || rec.bank != b || rec.step == StepRmwRead) continue;
+            if (c.cmd == CmdAct && rec.row == c.row) found = 1'b1;
+            if (c.cmd == CmdPre && bank_row[r][b] != rec.row) found = 1'b1;
+          end
+          if (!found) begin
+            fail($sformatf("rank %0d bank %0d: %s offered for no line in flight", r, b, c.cmd.name()
+                 ));
+          end
+        end
+      end
+    end
+  endtask
+
+  // ===========================================================================
   // Stimulus, on the falling edge
   // ===========================================================================
   always @(negedge clk) begin
@@ -528,6 +627,8 @@ module tb_soft;
       stub_pa   = '0;
       rmw_done  = '0;
     end else begin
+      check_offers();
+
       // slots the port frees again
       while (releases.size() > 0 && releases[0].due <= cycle) begin
         release_t e;
@@ -546,7 +647,7 @@ module tb_soft;
           req[p]       = script.pop_front();
           req_valid[p] = 1'b1;
         end
-        if (!req_valid[p] && port_script[p].size() > 0) begin
+        if (!req_valid[p] && port_script[p].size() > 0 && cycle >= port_due[p]) begin
           req[p]       = port_script[p].pop_front();
           req_valid[p] = 1'b1;
         end
@@ -563,6 +664,7 @@ module tb_soft;
       end
 
       // commands of this cycle
+      if (pa_release >= 0 && int'(cycle) == pa_release) blocked_bank = -1;
       if (!use_arb && !soft_stall) stub_decide();
       else begin
         stub_cas = '0;
@@ -743,6 +845,8 @@ module tb_soft;
       end
       CmdPre: begin
         if (!bank_open[pa_issue.rank][b]) fail("PRE to a closed bank");
+        if (pa_release >= 0 && int'(cycle) >= pa_release && reopen_pre < 0)
+          reopen_pre = int'(cycle);
         bank_open[pa_issue.rank][b] = 1'b0;
       end
       CmdPrea: begin
@@ -898,7 +1002,8 @@ module tb_soft;
       bit        [9:0] key;
       if (req_ready[p] && !req_valid[p]) fail($sformatf("port %0d ready without a line", p));
       if (!(req_valid[p] && req_ready[p])) continue;
-      taken[p] = 1'b1;
+      taken[p]      = 1'b1;
+      take_cycle[p] = cycle;
       if (!soft_port[p]) fail($sformatf("hard port %0d taken", p));
 
       rec.seq     = next_seq++;
@@ -1020,6 +1125,7 @@ module tb_soft;
       wait_cycles[p]  = 0;
       wait_over[p]    = 1'b0;
       feed_on[p]      = 1'b0;
+      port_due[p]     = 0;
       for (int q = 0; q < NumPorts; q++) wait_ports[p][q] = 1'b0;
     end
     @(negedge clk);
@@ -1444,6 +1550,68 @@ module tb_soft;
     drain();
   endtask
 
+  // A PRE and a new line to the open row. Bank 0 of rank 3 is open on row
+  // 5, and the PRE for a read of row 9 is held until a chosen cycle. A read
+  // of row 5 is posted from four cycles before that cycle to two after it,
+  // so it reaches the pool before, with or after the PRE. It must not be
+  // offered a CAS while its row is closed. The runs must take the read in
+  // the cycle of the PRE and in each of the two cycles before it, where the
+  // pool learns of the PRE only after the read's bank lookup.
+  task automatic reopen_phase();
+    bit [2:0] leads_seen;
+    leads_seen = '0;
+    for (int offset = -4; offset <= 2; offset++) begin
+      dram_req_t   miss;
+      int unsigned waited;
+      int          lead;
+
+      directed_start('{age_cap: 8'd64, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
+      n_lines = 0;
+      script.push_back(script_line(1'b0, 1'b0, 0));
+      waited = 0;
+      while ((n_lines < 1 || inflight.size() > 0) && waited < DirectedLimit) begin
+        @(posedge clk);
+        waited++;
+      end
+
+      blocked_bank = 0;
+      miss         = script_line(1'b0, 1'b0, 0);
+      miss.row     = row_t'(9);
+      script.push_back(miss);
+      repeat (24) @(posedge clk);
+      if (!bank_open[3][0] || bank_row[3][0] != row_t'(5) || inflight.size() != 1) begin
+        fail($sformatf("reopen case %0d: row 5 of bank 0 not open beside the held read", offset));
+      end
+
+      reopen_pre  = -1;
+      pa_release  = int'(cycle) + 6;
+      port_due[7] = cycle + 6 + offset;
+      port_script[7].push_back(port_line(7, 1'b0, 5, 1));
+
+      waited = 0;
+      while ((n_lines < 3 || inflight.size() > 0) && waited < DirectedLimit) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (n_lines < 3 || inflight.size() > 0 || reopen_pre < 0) begin
+        fail($sformatf(
+             "reopen case %0d: lines still in flight after %0d cycles", offset, DirectedLimit));
+      end else begin
+        lead = reopen_pre - int'(take_cycle[7]);
+        $display("tb_soft: reopen case, read of the open row taken %0d cycles before the PRE",
+                 lead);
+        if (lead >= 0 && lead <= 2) leads_seen[lead] = 1'b1;
+      end
+      pa_release   = -1;
+      blocked_bank = -1;
+      drain();
+    end
+    if (leads_seen != '1) begin
+      fail($sformatf(
+           "reopen case: reads taken 0, 1 and 2 cycles before the PRE, seen %b", leads_seen));
+    end
+  endtask
+
   // ===========================================================================
   // Test sequence
   // ===========================================================================
@@ -1466,6 +1634,8 @@ module tb_soft;
     n_lines = 0;
     if (SoftReorder) no_hold_phase();
     n_lines = 0;
+    reopen_phase();
+    n_lines = 0;
     intake_phase();
     n_lines = 0;
 
@@ -1486,6 +1656,8 @@ module tb_soft;
     $display("tb_soft: %0d lines taken ahead of a waiting line, %0d waits ended after %0d",
              n_kept_order, n_ahead_ends, AheadLines);
     $display("tb_soft: %0d line waits checked against the intake bound", n_waits);
+    $display("tb_soft: %0d offered candidates checked against the decided state", n_offers);
+    if (n_offers == 0) fail("no offered candidate checked");
     if (n_waits == 0) fail("no line wait checked");
     if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
       fail("no line taken ahead of a waiting line, or no such run ended at its length");
@@ -1505,7 +1677,8 @@ module tb_soft;
   // Cycle watchdog
   initial begin
     #(2.5 * (RandomCycles + 2 * (StreamWarmup + StreamWindow) + 3 * DrainLimit
-           + NoHoldWait + DirectedLimit + FeedCases * (FeedCycles + DirectedLimit) + 1000));
+           + NoHoldWait + DirectedLimit + FeedCases * (FeedCycles + DirectedLimit)
+           + ReopenCases * (2 * DirectedLimit + DrainLimit) + 1000));
     $display("TEST FAILED");
     $fatal(1, "watchdog");
   end
