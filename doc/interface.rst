@@ -2879,7 +2879,10 @@ at its map and does not stop the other soft ports.
 An entry leaves the pool when its CAS is decided, or for a partial write when
 its write is decided or its RMW read is found uncorrectable or lost (section
 7). A partial write issues its RMW read, waits until the data path has stored
-the old line and then issues its write.
+the old line and then issues its write. A decided CAS reaches the pool in the
+cycle after its decision (section 16.2), so its entry, and the shared RMW
+entry of a partial write, count as free from the second cycle after the
+decision.
 
 A soft rank has work while the pool holds a line of it or a soft port's line
 for it waits at an address map. Work keeps the rank out of power-down and
@@ -2897,10 +2900,23 @@ of that cycle. A CAS candidate is a line whose row is open and whose tRCD has
 passed. A line whose bank is precharged offers an ACT, and one whose bank has
 another row open offers a PRE.
 
-A candidate whose line had a command decided in the previous cycle, or whose
-bank took a PRE, ACT or PREA in the previous cycle, is dropped, and the next
-candidate stands in. A candidate is never taken from an entry that was free at
-the start of the cycle in which the candidates were chosen. A soft rank can
+The scheduler takes every decision from its own copy of the issue register,
+in the cycle after the decision. The candidates it chooses in that cycle are
+chosen as if the command were already in the pool. A decided CAS removes its
+line, or moves a partial write on to the wait for its old line, so that line
+is not chosen again. A PRE closes its bank, a PREA closes every bank of its
+rank, and an ACT opens its bank on its row. A line taken from a map in cycle
+t is compared with the open rows after every command decided up to cycle t,
+and later commands reach it in the pool like any other line.
+
+The candidates offered in the cycle after a decision were chosen before the
+decision reached the pool. The scheduler drops a candidate whose own CAS was
+decided, or whose bank took a PRE, ACT or PREA, and the next candidate stands
+in. Every candidate offered in a cycle therefore matches the lines and open
+rows after all commands decided before that cycle, and only the commands
+decided in the cycle of the offer are left to the arbiter's drop rule
+(section 11.2). A candidate is never taken from an entry that was free at the
+start of the cycle in which the candidates were chosen. A soft rank can
 therefore have CAS commands decided in consecutive cycles, tCCD_S apart when
 the two lines are in different bank groups. When a soft rank keeps its turn
 (section 11.4), its next CAS is the candidate it offered second, which is not
