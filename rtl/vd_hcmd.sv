@@ -19,10 +19,9 @@ module vd_hcmd
     input  logic      [NumPorts-1:0] req_valid_i,
     output logic      [NumPorts-1:0] req_ready_o,
 
-    // Heads to the arbiter and its decisions
+    // Heads to the arbiter, its issue register and the RMW events
     output cand_t     [NumPorts-1:0] head_o,
-    input  issue_t                   cas_issue_i,
-    input  issue_t                   pa_issue_i,
+    input  issued_t                  issued_i,
     input  rmw_done_t                rmw_done_i,
 
     // Latency events, trace and quiesce
@@ -34,37 +33,21 @@ module vd_hcmd
   // ===========================================================================
   // Row table
   // ===========================================================================
-  // The table follows every decided ACT, PRE and PREA of every rank one cycle
-  // late, off the arbiter's output. Readers apply the registered command
-  // themselves, so the effective view below holds every decision up to the
-  // previous cycle.
-  typedef struct packed {
-    logic  valid;
-    cmd_e  cmd;
-    rank_t rank;
-    bank_t bank;
-    row_t  row;
-    src_e  src;
-  } pa_cmd_t;
+  // The table takes every ACT, PRE and PREA of every rank from the issue
+  // register. Readers apply the register themselves, so the effective view
+  // below holds every decision up to the previous cycle. The column, tag and
+  // id of the PRE/ACT play no part here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  issue_t                              issued_pa;
+  /* verilator lint_on UNUSEDSIGNAL */
+  bank_t                               pa_bank;
+  logic   [NumRanks-1:0][NumBanks-1:0] open_q;
+  row_t   [NumRanks-1:0][NumBanks-1:0] row_q;
+  logic   [NumRanks-1:0][NumBanks-1:0] open_eff;
+  row_t   [NumRanks-1:0][NumBanks-1:0] row_eff;
 
-  pa_cmd_t                              pa_q;
-  logic    [NumRanks-1:0][NumBanks-1:0] open_q;
-  row_t    [NumRanks-1:0][NumBanks-1:0] row_q;
-  logic    [NumRanks-1:0][NumBanks-1:0] open_eff;
-  row_t    [NumRanks-1:0][NumBanks-1:0] row_eff;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      pa_q <= '0;
-    end else begin
-      pa_q.valid <= pa_issue_i.valid;
-      pa_q.cmd   <= pa_issue_i.cmd;
-      pa_q.rank  <= pa_issue_i.rank;
-      pa_q.bank  <= {pa_issue_i.bg, pa_issue_i.ba};
-      pa_q.row   <= pa_issue_i.row;
-      pa_q.src   <= pa_issue_i.src;
-    end
-  end
+  assign issued_pa = issued_i.pa;
+  assign pa_bank   = {issued_pa.bg, issued_pa.ba};
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_rank
     for (genvar b = 0; b < NumBanks; b++) begin : g_bank
@@ -72,13 +55,13 @@ module vd_hcmd
       logic act_hit;
       logic close_hit;
 
-      assign rank_hit = pa_q.valid && (pa_q.rank == rank_t'(r));
-      assign act_hit = rank_hit && (pa_q.cmd == CmdAct) && (pa_q.bank == bank_t'(b));
-      assign close_hit = rank_hit && ((pa_q.cmd == CmdPrea) ||
-                                      ((pa_q.cmd == CmdPre) && (pa_q.bank == bank_t'(b))));
+      assign rank_hit = issued_pa.valid && (issued_pa.rank == rank_t'(r));
+      assign act_hit = rank_hit && (issued_pa.cmd == CmdAct) && (pa_bank == bank_t'(b));
+      assign close_hit = rank_hit && ((issued_pa.cmd == CmdPrea) ||
+                                      ((issued_pa.cmd == CmdPre) && (pa_bank == bank_t'(b))));
 
       assign open_eff[r][b] = act_hit || (open_q[r][b] && !close_hit);
-      assign row_eff[r][b] = act_hit ? pa_q.row : row_q[r][b];
+      assign row_eff[r][b] = act_hit ? issued_pa.row : row_q[r][b];
 
       always_ff @(posedge clk_i or negedge rst_ni) begin
         if (!rst_ni) begin
@@ -87,7 +70,7 @@ module vd_hcmd
         end else begin
           open_q[r][b] <= open_eff[r][b];
           if (act_hit) begin
-            row_q[r][b] <= pa_q.row;
+            row_q[r][b] <= issued_pa.row;
           end
         end
       end
@@ -113,12 +96,12 @@ module vd_hcmd
     bank_t bank;
 
     assign bank = {req_i[p].bg, req_i[p].ba};
-    assign rank_hit = pa_q.valid && (pa_q.rank == req_i[p].rank);
-    assign act_hit = rank_hit && (pa_q.cmd == CmdAct) && (pa_q.bank == bank);
-    assign close_hit   = rank_hit && ((pa_q.cmd == CmdPrea) ||
-                                      ((pa_q.cmd == CmdPre) && (pa_q.bank == bank)));
+    assign rank_hit = issued_pa.valid && (issued_pa.rank == req_i[p].rank);
+    assign act_hit = rank_hit && (issued_pa.cmd == CmdAct) && (pa_bank == bank);
+    assign close_hit   = rank_hit && ((issued_pa.cmd == CmdPrea) ||
+                                      ((issued_pa.cmd == CmdPre) && (pa_bank == bank)));
     assign lookup_open = act_hit || (open_q[req_i[p].rank][bank] && !close_hit);
-    assign lookup_row = act_hit ? pa_q.row : row_q[req_i[p].rank][bank];
+    assign lookup_row = act_hit ? issued_pa.row : row_q[req_i[p].rank][bank];
 
     vd_hcmd_req #(
       .PortId(p)
@@ -133,8 +116,7 @@ module vd_hcmd
       .lookup_open_i(lookup_open),
       .lookup_row_i (lookup_row),
       .head_o       (head_o[p]),
-      .cas_issue_i  (cas_issue_i),
-      .pa_issue_i   (pa_issue_i),
+      .issued_i     (issued_i),
       .rmw_done_i   (rmw_done_i),
       .done_o       (done[p]),
       .kind_o       (kind[p]),
@@ -178,7 +160,7 @@ module vd_hcmd
   `VD_ASSERT_ONEHOT0(a_one_end_per_cycle, done, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_lat_valid_known, lat_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
-  `VD_ASSERT(a_pop_known, !$isunknown({cas_issue_i.valid, pa_issue_i.valid}), clk_i, rst_ni)
+  `VD_ASSERT(a_pop_known, !$isunknown({issued_i.cas.valid, issued_i.pa.valid}), clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_check
     logic  head_valid;
@@ -198,8 +180,8 @@ module vd_hcmd
     // A head follows a scrub command in its bank one cycle late
     logic head_settled;
 
-    assign head_settled = !(pa_q.valid && pa_q.src == SrcScrub && pa_q.rank == head_rank &&
-                            pa_q.bank == head_bank);
+    assign head_settled = !(issued_pa.valid && issued_pa.src == SrcScrub &&
+                            issued_pa.rank == head_rank && pa_bank == head_bank);
 
     `VD_ASSERT(a_req_hard, !req_valid_i[p] || cfg_i.port[p].hard, clk_i, rst_ni)
     `VD_ASSERT(a_req_rank, !req_valid_i[p] || req_i[p].rank == cfg_i.port[p].rank, clk_i, rst_ni)

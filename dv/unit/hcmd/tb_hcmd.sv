@@ -41,6 +41,7 @@ module tb_hcmd;
   cand_t            [NumPorts-1:0] head;
   issue_t                          cas_issue;
   issue_t                          pa_issue;
+  issued_t                         issued;
   rmw_done_t                       rmw_done;
   lat_event_t                      lat;
   logic             [NumPorts-1:0] start;
@@ -54,13 +55,23 @@ module tb_hcmd;
     .req_valid_i(req_valid),
     .req_ready_o(req_ready),
     .head_o     (head),
-    .cas_issue_i(cas_issue),
-    .pa_issue_i (pa_issue),
+    .issued_i   (issued),
     .rmw_done_i (rmw_done),
     .lat_o      (lat),
     .start_o    (start),
     .busy_o     (busy)
   );
+
+  // The stub decides in the middle of a cycle, and the front end learns of
+  // the decision from the issue register in the next cycle, as from the
+  // arbiter.
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued <= '0;
+    end else begin
+      issued <= '{cas: cas_issue, pa: pa_issue, ack: '0};
+    end
+  end
 
   // ===========================================================================
   // Bookkeeping
@@ -190,8 +201,10 @@ module tb_hcmd;
     return r;
   endfunction
 
-  // A stale candidate is dropped when it issued or its bank was precharged or
-  // activated in the previous cycle, as the arbiter must do.
+  // A stale candidate is dropped when it issued, or its bank or rank took a
+  // PRE, ACT or PREA, in the previous cycle. The arbiter drops a touched bank
+  // or rank for two cycles, so this narrower rule also checks the heads it
+  // never takes.
   function automatic bit candidate(input int p, output cand_t h);
     // rank held around a scrub command
     if (int'(cycle) <= hold_end[cfg.port[p].rank]) return 1'b0;
