@@ -116,6 +116,7 @@ module tb_hcmd;
   bit                         scrub_seen       [NumRanks]     [NumBanks];
   bit                         normal_prev      [NumRanks];
   int                         hold_end         [NumRanks];
+  int                         pause_end        [NumPorts];
 
   // coverage counters
   int unsigned                n_kind           [       4];
@@ -123,6 +124,8 @@ module tb_hcmd;
   int unsigned                n_unc;
   int unsigned                n_prea;
   int unsigned                n_prea_start;
+  int unsigned                n_prea_before;
+  bit                         prea_last        [NumRanks];
   int unsigned                n_reopen;
   int unsigned                n_scrub;
   int unsigned                n_back_to_back;
@@ -225,9 +228,11 @@ module tb_hcmd;
     issue_t                   cas;
     issue_t                   pa;
     rmw_done_t                done;
-    int                       list     [$];
+    int                       list      [$];
     cand_t                    h;
     bit                       cas_used;
+    bit                       prea_next;
+    rank_t                    prea_rank;
     bit        [NumRanks-1:0] cas_rank;
 
     cas      = '0;
@@ -236,15 +241,18 @@ module tb_hcmd;
     cas_rank = '0;
 
     if (rst_n) begin
-      // requests, held until accepted
+      // requests, held until accepted, with a pause before some of them
       for (int p = 0; p < NumHard; p++) begin
         if (taken[p]) begin
           req_valid[p] = 1'b0;
           taken[p]     = 1'b0;
+          if ($urandom_range(99, 0) < 8) pause_end[p] = int'(cycle) + $urandom_range(12, 2);
         end
-        if (!req_valid[p] && stream[p].size() > 0 && $urandom_range(99, 0) < 60) begin
-          req[p]       = stream[p].pop_front();
-          req_valid[p] = 1'b1;
+        if (!req_valid[p] && stream[p].size() > 0 && int'(cycle) >= pause_end[p]) begin
+          if (int'(cycle) == pause_end[p] || $urandom_range(99, 0) < 60) begin
+            req[p]       = stream[p].pop_front();
+            req_valid[p] = 1'b1;
+          end
         end
       end
 
@@ -292,13 +300,24 @@ module tb_hcmd;
         if (candidate(p, h) && (h.cmd == CmdAct || h.cmd == CmdPre)) list.push_back(p);
       end
       // A PREA now and then, half of them on the rank of a request being
-      // accepted in this cycle
-      if ($urandom_range(999, 0) < 15) begin
+      // accepted in this cycle, and one before some of the lines that end a
+      // pause of an idle port
+      prea_next = 1'b0;
+      for (int p = 0; p < NumHard; p++) begin
+        if (!req_valid[p] && req_ready[p] && int'(cycle) + 1 == pause_end[p]) begin
+          if ($urandom_range(1, 0) == 1) begin
+            prea_next = 1'b1;
+            prea_rank = cfg.port[p].rank;
+          end
+        end
+      end
+      if (prea_next || $urandom_range(999, 0) < 15) begin
         int r;
         r = $urandom_range(2, 0);
         for (int p = 0; p < NumHard; p++) begin
           if (req_valid[p] && req_ready[p] && $urandom_range(1, 0) == 1) r = req[p].rank;
         end
+        if (prea_next) r = prea_rank;
         if (!cas_rank[r] && int'(cycle) > hold_end[r]) begin
           pa.valid = 1'b1;
           pa.cmd   = CmdPrea;
@@ -544,9 +563,15 @@ module tb_hcmd;
           cur_kind[p]       = req_type_e'({req[p].write, !open});
           n_kind[cur_kind[p]]++;
           if (cur_rmw[p]) n_partial++;
+          if (prea_last[req[p].rank]) n_prea_before++;
           accepted[p]++;
           taken[p] = 1'b1;
         end
+      end
+
+      // PREA of this cycle, seen by the lines of the next one
+      for (int r = 0; r < NumRanks; r++) begin
+        prea_last[r] = pa_issue.valid && pa_issue.cmd == CmdPrea && pa_issue.rank == rank_t'(r);
       end
 
     end
@@ -580,6 +605,7 @@ module tb_hcmd;
     issued_prev    = '0;
     for (int r = 0; r < NumRanks; r++) begin
       prea_prev[r]   = 1'b0;
+      prea_last[r]   = 1'b0;
       normal_prev[r] = 1'b0;
       hold_end[r]    = -1;
       for (int b = 0; b < NumBanks; b++) begin
@@ -591,10 +617,11 @@ module tb_hcmd;
       end
     end
     for (int p = 0; p < NumPorts; p++) begin
-      st[p]      = TbIdle;
-      cur_end[p] = -1;
-      rmw_due[p] = -1;
-      taken[p]   = 1'b0;
+      st[p]        = TbIdle;
+      cur_end[p]   = -1;
+      rmw_due[p]   = -1;
+      taken[p]     = 1'b0;
+      pause_end[p] = 0;
       if (p < NumHard) begin
         for (int i = 0; i < ReqsPerPort; i++) stream[p].push_back(make_req(p));
       end
@@ -625,7 +652,8 @@ module tb_hcmd;
       end
       fail("watchdog: requests left unfinished");
     end
-    if (n_unc == 0 || n_partial == 0 || n_prea == 0 || n_prea_start == 0 || n_back_to_back == 0) begin
+    if (n_unc == 0 || n_partial == 0 || n_prea == 0 || n_prea_start == 0 || n_prea_before == 0 ||
+        n_back_to_back == 0) begin
       fail("a required case did not occur");
     end
     for (int k = 0; k < 4; k++) begin
@@ -635,8 +663,9 @@ module tb_hcmd;
     $display("tb_hcmd: %0d cycles, types %0d/%0d/%0d/%0d (open rd, close rd, open wr, close wr)",
              cycle, n_kind[0], n_kind[1], n_kind[2], n_kind[3]);
     $display("tb_hcmd: %0d partial, %0d withdrawn, %0d RMW re-opened", n_partial, n_unc, n_reopen);
-    $display("tb_hcmd: %0d PREA, %0d at a start, %0d back-to-back, %0d stale drops", n_prea,
-             n_prea_start, n_back_to_back, n_stale_drop);
+    $display("tb_hcmd: %0d PREA, %0d at a start, %0d a cycle before one", n_prea, n_prea_start,
+             n_prea_before);
+    $display("tb_hcmd: %0d back-to-back, %0d stale drops", n_back_to_back, n_stale_drop);
     $display("tb_hcmd: %0d scrub PRE or ACT in hard banks", n_scrub);
     if (n_scrub == 0) fail("no scrub command in a hard bank");
     if (errors == 0) begin
