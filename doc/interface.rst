@@ -1296,9 +1296,41 @@ which keep its data after the old data on the bus. The old request keeps its
 own end E of section 12.1, and its latency is reported in the cycle after
 that decision. A request whose RMW write is withdrawn ends when the
 withdrawal is known and is not measured, and the next line may be accepted
-from the following cycle. A PREA closes all rows of its rank, and the next
-request to a closed bank issues an ACT first. This holds also for a PREA
-decided in the cycle the request is accepted.
+from the following cycle.
+
+The front end learns of each decision from the issue register, which holds
+the commands decided in the previous cycle. It treats the commands held there
+as already done, both for the heads it offers and for the row compare of a
+line accepted in that cycle. A requestor therefore offers the head that
+follows a decided command in the cycle after the decision, and never offers a
+command that the issue register holds. The table below gives the effect of
+each command.
+
+.. list-table:: Commands of the issue register at the hard front end
+   :header-rows: 1
+   :widths: 34 66
+
+   * - Command in the issue register
+     - Effect in the cycle it is held
+   * - CAS of requestor p
+     - p offers no head. After the last CAS of the request p can accept a
+       line in the same cycle, and after an RMW read it waits for the old
+       line.
+   * - PRE or ACT of requestor p
+     - p offers its next command, an ACT after a PRE and the CAS after an
+       ACT.
+   * - PREA of rank r
+     - Every head of rank r is an ACT.
+   * - PRE or ACT of the scrubber in p's bank
+     - p takes the new bank state, and its head follows from the next cycle
+       (section 11.3).
+
+A PREA closes all rows of its rank, and the next request to a closed bank
+issues an ACT first. A line accepted in cycle S is compared with the rows
+left open by every command decided up to cycle S - 1. When a PREA of its rank
+is decided in cycle S itself, the line's commands are rebuilt in cycle S + 1,
+once the PREA is in the issue register, and its head is an ACT from that
+cycle on.
 
 11.2 Decisions
 --------------
