@@ -112,27 +112,33 @@ picked round-robin among the soft ports. The pool is shared by every soft
 rank. Each soft rank offers its two best candidates per cycle, as a hard
 rank's level 3 does, and an entry leaves the pool when its CAS issues.
 
-vd_hcmd accepts a port's line when the port has no command left in the back end,
-pulses the start trace, and looks up the open row of the target bank in the
-port's table. It then presents the head of the port's command sequence (PRE,
-ACT, CAS, or the RMW read and write) to vd_arb as a registered candidate. It
-replaces the head as soon as vd_arb reports it issued, so the new head is
-presented in the cycle after the decision. vd_arb passes over a requestor for
-one cycle after it issued, because its level 3 slots may still hold the old
-command, so the requestor's next command can be decided three cycles after the
-previous one. A new request or a stored RMW line can have its command decided
-two cycles later. The request ends at the last data beat of its last CAS.
-In the cycle after that decision the latency is computed as the elapsed count
-plus CmdDelay - 1 + floor((p + L + 3) / 4) from the registered phase, which
-keeps the phase off the adder, and the next line can be accepted in the same
-cycle. The requestor's own constraints in vd_timing hold the new request's
-CAS until the old data is through. A partial write presents its write
-only after vd_dp reports the old line stored in the RMW entry of its port.
+vd_hcmd accepts a port's line when the port has no command left in the back
+end, pulses the start trace, and looks up the open row of the target bank in
+the port's table. It then presents the head of the port's command sequence
+(PRE, ACT, CAS, or the RMW read and write) to vd_arb. vd_hcmd learns of each
+decision from its copy of the issue register in the next cycle, and the
+lookup and the requestors apply the register on top of their own state. Each
+requestor keeps its head and the command that follows it in registers and
+presents the second while its own command is in the issue register, so the
+new head is still presented in the cycle after the decision, at the cost of
+one select per requestor. vd_arb passes over a requestor for one cycle after
+it issued, because its level 3 slots may still hold the old command, so the
+requestor's next command can be decided three cycles after the previous one.
+A new request or a stored RMW line can have its command decided two cycles
+later. The request ends at the last data beat of its last CAS. In the cycle
+after that decision the latency is computed as the elapsed count plus
+CmdDelay - 1 + floor((p + L + 3) / 4) from the phase in the issue register,
+which keeps the decision off the adder, and the next line can be accepted in
+the same cycle. The requestor's own constraints in vd_timing hold the new
+request's CAS until the old data is through. A partial write presents its
+write only after vd_dp reports the old line stored in the RMW entry of its
+port.
 
-The open row table follows every decided PRE, ACT and PREA one cycle late,
-and a lookup applies the registered command itself, so it sees every decision
-up to the previous cycle. The request type is taken from that view, while the
-command sequence also honours a PREA decided in the cycle of the lookup.
+The open row table follows every decided PRE, ACT and PREA from the issue
+register, and a lookup applies the register itself, so it sees every decision
+up to the previous cycle. The request type is taken from that view. A line
+accepted in the cycle of a PREA decision has its command sequence rebuilt in
+the next cycle, when the PREA reaches the issue register.
 
 4 Command scheduling
 ====================
