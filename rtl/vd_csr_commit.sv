@@ -197,7 +197,10 @@ module vd_csr_commit
         end
       end
       CommitLate:     state_d = CommitIdle;
-      CommitPreaWait: state_d = walk_busy ? CommitPreaWait : CommitCopy;
+      // The slot lengths follow the copied set seven cycles late, so the copy
+      // waits until the refresh unit reports no slot open and none starting
+      // within that time
+      CommitPreaWait: state_d = (walk_busy || !drained_i) ? CommitPreaWait : CommitCopy;
       CommitCopy:     state_d = CommitIdle;
       default:        state_d = CommitIdle;
     endcase
@@ -296,7 +299,7 @@ module vd_csr_commit
                     && (shadow_i.refresh.scrub_count != '0);
       scrub_count_q <= shadow_i.refresh.scrub_count;
       wake_q        <= ((slot_nck_t'(shadow_i.timing.cke) + slot_nck_t'(shadow_i.timing.xp)
-                       + slot_nck_t'(NumPhases - 1)) >> 2) + slot_nck_t'(8)
+                       + slot_nck_t'(NumPhases - 1)) >> 2) + slot_nck_t'(11)
                     + (shadow_i.pwr.lp_en ? slot_nck_t'(shadow_i.pwr.lp_wakeup_cycles) : '0);
 
       // Stage 2
@@ -536,7 +539,9 @@ module vd_csr_commit
   cmd_e                 walk_cmd_q;
   rank_t                walk_rank_q;
   logic                 walk_valid_q;
+  logic                 walk_armed_q;
   rank_t                walk_next;
+  logic                 walk_ack;
 
   // Precharge the ranks the old configuration may have left rows open in.
   // Nothing can be open before the DRAM has been initialised, nor in a rank
@@ -556,43 +561,56 @@ module vd_csr_commit
     end
   end
 
+  // The walker picks a rank, arms a cycle later and asks in the cycle after
+  // that, because the power unit's request register puts two cycles between
+  // a request and its decision and the hold must be announced for both.
+  assign walk_ack = walk_valid_q && maint_ack_i[walk_rank_q];
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       walk_mask_q  <= '0;
       walk_cmd_q   <= CmdNop;
       walk_rank_q  <= '0;
       walk_valid_q <= 1'b0;
+      walk_armed_q <= 1'b0;
     end else begin
       if (walk_start) begin
         walk_mask_q  <= walk_mask;
         walk_cmd_q   <= walk_cmd;
         walk_valid_q <= 1'b0;
+        walk_armed_q <= 1'b0;
       end else if (walk_valid_q) begin
-        if (maint_ack_i[walk_rank_q]) begin
+        if (walk_ack) begin
           walk_valid_q             <= 1'b0;
           walk_mask_q[walk_rank_q] <= 1'b0;
         end
+      end else if (walk_armed_q) begin
+        walk_valid_q <= 1'b1;
+        walk_armed_q <= 1'b0;
       end else if (walk_busy) begin
         walk_rank_q  <= walk_next;
-        walk_valid_q <= 1'b1;
+        walk_armed_q <= 1'b1;
       end
     end
   end
 
   logic [NumRanks-1:0] maint_valid;
+  logic [NumRanks-1:0] maint_shown;
 
+  // The acknowledge from the issue register takes the request away in its
+  // own cycle, and the hold a cycle later
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       maint_valid[r]   = walk_valid_q && walk_rank_q == rank_t'(r);
+      maint_shown[r]   = maint_valid[r] && !walk_ack;
       maint_o[r]       = '0;
-      maint_o[r].cmd   = maint_valid[r] ? walk_cmd_q : CmdNop;
-      maint_o[r].valid = maint_valid[r];
+      maint_o[r].cmd   = maint_shown[r] ? walk_cmd_q : CmdNop;
+      maint_o[r].valid = maint_shown[r];
     end
   end
 
   assign hold_o = maint_valid;
 
-  // The walker asks a rank in the cycle after it picks it
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       hold_next_o[r] = walk_busy && !walk_valid_q && (walk_next == rank_t'(r));
@@ -603,13 +621,13 @@ module vd_csr_commit
   // Assertions
   // ===========================================================================
   for (genvar r = 0; r < NumRanks; r++) begin : g_assert
-    `VD_ASSERT_HANDSHAKE(a_maint, maint_o[r].valid, maint_ack_i[r], maint_o[r].cmd, clk_i, rst_ni)
-    `VD_ASSERT(a_ack_when_asked, maint_ack_i[r] |-> maint_o[r].valid, clk_i, rst_ni)
+    `VD_ASSERT_HANDSHAKE(a_maint, maint_valid[r], maint_ack_i[r], walk_cmd_q, clk_i, rst_ni)
+    `VD_ASSERT(a_ack_when_asked, maint_ack_i[r] |-> maint_valid[r], clk_i, rst_ni)
   end
 
   `VD_ASSERT_ONEHOT0(a_one_rank_at_a_time, maint_valid, clk_i, rst_ni)
-  `VD_ASSERT(a_hold_announced, (maint_valid & ~$past(maint_valid) & ~$past(hold_next_o)) == '0,
-             clk_i, rst_ni)
+  `VD_ASSERT(a_hold_announced, (maint_valid & ~$past(maint_valid) & ~($past(hold_next_o) & $past
+             (hold_next_o, 2))) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_copy_while_stopped, copy_o |-> stop_q, clk_i, rst_ni)
   `VD_ASSERT(a_no_copy_of_low_rank, copy_o |-> !late_low, clk_i, rst_ni)
   `VD_ASSERT(a_stop_inside_commit, stop_q |-> busy_o, clk_i, rst_ni)

@@ -63,7 +63,10 @@ module vd_ddrc
   logic             [                           NumRanks-1:0] csr_hold;
   logic             [                           NumRanks-1:0] csr_hold_next;
   logic             [                           NumRanks-1:0] csr_ack;
+  // Read from the issue register copies only
+  /* verilator lint_off UNUSEDSIGNAL */
   logic             [                           NumRanks-1:0] maint_ack;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       dram_reset_n;
   logic                                                       csr_reset_n;
   logic                                                       dram_ready;
@@ -305,7 +308,9 @@ module vd_ddrc
   );
 
   // Only one of skip-init and the player runs, and a commit PREA waits for
-  // either, so the register file and the player never ask together.
+  // either, so the register file and the player never ask together. The
+  // requests drop in the cycle of their acknowledge, so the acknowledge goes
+  // by the player's busy flag.
   maint_req_t [NumRanks-1:0] sys_maint;
   logic       [NumRanks-1:0] sys_hold;
   logic       [NumRanks-1:0] sys_ack;
@@ -313,8 +318,8 @@ module vd_ddrc
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       sys_maint[r] = init_maint[r].valid ? init_maint[r] : csr_maint[r];
-      init_ack[r]  = sys_ack[r] && init_maint[r].valid;
-      csr_ack[r]   = sys_ack[r] && !init_maint[r].valid;
+      init_ack[r]  = sys_ack[r] && init_busy;
+      csr_ack[r]   = sys_ack[r] && !init_busy;
     end
   end
 
@@ -328,14 +333,15 @@ module vd_ddrc
   vd_reg_pkg::cfg_t                ref_cfg;
   maint_req_t       [NumRanks-1:0] ref_maint;
   logic             [NumRanks-1:0] ref_hold;
-  logic             [NumRanks-1:0] ref_ack;
-  logic             [NumRanks-1:0] ref_issued;
+  logic             [NumRanks-1:0] ref_ack_own;
+  logic             [NumRanks-1:0] ref_ack_drop;
   logic             [  NumRanks:0] ref_slot;
   logic                            ref_idle;
   logic                            ref_ctrlupd_req;
   logic                            ref_phyupd_ack;
   logic                            ref_phymstr_ack;
   logic             [NumRanks-1:0] ref_hold_next;
+  logic             [NumRanks-1:0] ref_hold_soon;
   logic             [NumRanks-1:0] ref_scrub_hold;
   logic             [NumRanks-1:0] rank_self;
   logic             [NumRanks-1:0] rank_xsdll;
@@ -354,10 +360,12 @@ module vd_ddrc
     .rst_ni       (rst_core_n),
     .cfg_i        (ref_cfg),
     .maint_o      (ref_maint),
-    .maint_ack_i  (ref_ack),
-    .ref_issued_i (ref_issued),
+    .issued_i     (issued[CopyRef]),
+    .ack_own_i    (ref_ack_own),
+    .ack_drop_i   (ref_ack_drop),
     .hold_o       (ref_hold),
     .hold_next_o  (ref_hold_next),
+    .hold_soon_o  (ref_hold_soon),
     .soft_busy_i  (soft_busy),
     .self_i       (rank_self),
     .xsdll_i      (rank_xsdll),
@@ -406,19 +414,17 @@ module vd_ddrc
     .ready_i         (dram_ready),
     .ref_maint_i     (ref_maint),
     .ref_hold_i      (ref_hold),
-    .ref_ack_o       (ref_ack),
-    .ref_issued_o    (ref_issued),
+    .ref_own_o       (ref_ack_own),
+    .ref_drop_o      (ref_ack_drop),
     .upd_open_i      (ref_slot[NumRanks]),
-    .hold_next_i     (ref_hold_next | csr_hold_next),
+    .hold_next_i     (ref_hold_next | ref_hold_soon | csr_hold_next),
     .scrub_i         (ref_scrub_hold | scrub_start | scrub_busy),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
     .maint_o         (pwr_maint),
     .hold_o          (pwr_hold),
-    .maint_ack_i     (maint_ack),
-    .cas_issue_i     (cas_issue),
-    .pa_issue_i      (pa_issue),
+    .issued_i        (issued[CopyPwr]),
     .rank_pending_i  (rank_pending),
     .lp_ctrl_req_o   (lp_req),
     .lp_ctrl_wakeup_o(lp_wakeup),

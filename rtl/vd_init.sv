@@ -260,7 +260,7 @@ module vd_init
       end
 
       // Each rank of the mask holds its request until its own ack. The step
-      // ends a cycle after the last ack, which arrives late in the cycle.
+      // ends a cycle after the last ack.
       InitCmd: begin
         if (mask_q == '0 && last_entry) begin
           state_d = InitQuiet;
@@ -395,13 +395,15 @@ module vd_init
   // ===========================================================================
   // Outputs
   // ===========================================================================
-  // MRS selects its mode register with BG0, BA1 and BA0
+  // MRS selects its mode register with BG0, BA1 and BA0. The power unit
+  // registers the request, so an acknowledge from the issue register takes
+  // it away in its own cycle.
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       maint_o[r]       = '0;
-      maint_o[r].valid = mask_q[r];
-      maint_o[r].cmd   = mask_q[r] ? cmd_q : CmdNop;
-      if (mask_q[r] && cmd_q == CmdMrs) begin
+      maint_o[r].valid = mask_q[r] && !acked[r];
+      maint_o[r].cmd   = maint_o[r].valid ? cmd_q : CmdNop;
+      if (maint_o[r].valid && cmd_q == CmdMrs) begin
         maint_o[r].bg  = bg_t'(word0_q.mr[2]);
         maint_o[r].ba  = word0_q.mr[1:0];
         maint_o[r].row = row_t'(value_q);
@@ -422,8 +424,7 @@ module vd_init
   // Assertions
   // ===========================================================================
   for (genvar r = 0; r < NumRanks; r++) begin : g_assert
-    `VD_ASSERT_HANDSHAKE(a_maint, maint_o[r].valid, maint_ack_i[r], {
-                         maint_o[r].cmd, maint_o[r].bg, maint_o[r].ba, maint_o[r].row}, clk_i,
+    `VD_ASSERT_HANDSHAKE(a_maint, mask_q[r], maint_ack_i[r], {cmd_q, word0_q.mr, value_q}, clk_i,
                          rst_ni)
     `VD_ASSERT(a_ack_when_asked, maint_ack_i[r] |-> mask_q[r], clk_i, rst_ni)
   end

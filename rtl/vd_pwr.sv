@@ -18,8 +18,8 @@ module vd_pwr
     // Refresh and update slots
     input  maint_req_t [NumRanks-1:0] ref_maint_i,
     input  logic       [NumRanks-1:0] ref_hold_i,
-    output logic       [NumRanks-1:0] ref_ack_o,
-    output logic       [NumRanks-1:0] ref_issued_o,
+    output logic       [NumRanks-1:0] ref_own_o,
+    output logic       [NumRanks-1:0] ref_drop_o,
     input  logic                      upd_open_i,
     input  logic       [NumRanks-1:0] hold_next_i,
     input  logic       [NumRanks-1:0] scrub_i,
@@ -29,14 +29,11 @@ module vd_pwr
     input  logic       [NumRanks-1:0] sys_hold_i,
     output logic       [NumRanks-1:0] sys_ack_o,
 
-    // Arbiter
+    // Arbiter and its issue register
     output maint_req_t [NumRanks-1:0] maint_o,
     output logic       [NumRanks-1:0] hold_o,
-    input  logic       [NumRanks-1:0] maint_ack_i,
-    // Row, column and tag carry nothing for the power state
     /* verilator lint_off UNUSEDSIGNAL */
-    input  issue_t                    cas_issue_i,
-    input  issue_t                    pa_issue_i,
+    input  issued_t                   issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input  logic       [NumRanks-1:0] rank_pending_i,
 
@@ -55,34 +52,41 @@ module vd_pwr
   // ===========================================================================
   // Activity per rank
   // ===========================================================================
-  logic [NumRanks-1:0] pending_q;
-  logic [NumRanks-1:0] work;
-  logic [NumRanks-1:0] work_q;
-  logic [NumRanks-1:0] act;
+  // Row, column and tag carry nothing for the power state
+  /* verilator lint_off UNUSEDSIGNAL */
+  issue_t                cas_issue;
+  issue_t                pa_issue;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic   [NumRanks-1:0] maint_ack;
+  logic   [NumRanks-1:0] pending_q;
+  logic   [NumRanks-1:0] work;
+  logic   [NumRanks-1:0] act;
+
+  assign cas_issue = issued_i.cas;
+  assign pa_issue  = issued_i.pa;
+  assign maint_ack = issued_i.ack;
 
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       logic cas_here;
       logic pa_here;
-      cas_here = cas_issue_i.valid && (cas_issue_i.rank == rank_t'(r));
-      pa_here = pa_issue_i.valid && (pa_issue_i.rank == rank_t'(r));
-      work[r]  = (cas_here && cas_issue_i.src != SrcScrub)
-              || (pa_here && !(pa_issue_i.src inside {SrcMaint, SrcScrub}));
-      act[r] = pa_here && pa_issue_i.cmd == CmdAct;
+      cas_here = cas_issue.valid && (cas_issue.rank == rank_t'(r));
+      pa_here = pa_issue.valid && (pa_issue.rank == rank_t'(r));
+      work[r]  = (cas_here && cas_issue.src != SrcScrub)
+              || (pa_here && !(pa_issue.src inside {SrcMaint, SrcScrub}));
+      act[r] = pa_here && pa_issue.cmd == CmdAct;
     end
   end
 
-  // The pending work of a rank is an OR over its requestors and the decided
-  // commands arrive late in the cycle, so both are taken a cycle late. A
+  // The pending work of a rank is an OR over its requestors, so it is taken
+  // a cycle late, as the decided commands are from the issue register. A
   // request that meets a power-down entry waits out the exit. Scrub commands
   // run inside a refresh slot and leave the idle count running.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pending_q <= '0;
-      work_q    <= '0;
     end else begin
       pending_q <= rank_pending_i;
-      work_q    <= work;
     end
   end
 
@@ -90,9 +94,10 @@ module vd_pwr
   // Exit wait after a REF
   // ===========================================================================
   // A soft rank put down inside tRFC leaves for work only once tXP, taken as
-  // at least 7 nCK, can still end before tRFC. Six cycles cover the show,
-  // the decision, up to three cycles lost in level 2 and the phase. A commit
-  // that changes the wait clears the counts, so no count outlives its tXP.
+  // at least 7 nCK, can still end before tRFC. Eight cycles cover the REF in
+  // the issue register, the request register, the decision, up to three
+  // cycles lost in level 2 and the phase. A commit that changes the wait
+  // clears the counts, so no count outlives its tXP.
   logic [7:0] rfc_wait_d;
   logic [7:0] rfc_wait_q;
   logic       rfc_clear;
@@ -102,7 +107,7 @@ module vd_pwr
     logic [7:0] span;
     exit_nck   = (cfg_i.timing.xp > 8'd7) ? 10'(cfg_i.timing.xp) : 10'd7;
     span       = (cfg_i.timing.rfc > exit_nck) ? 8'((cfg_i.timing.rfc - exit_nck) >> 2) : '0;
-    rfc_wait_d = (span > 8'd6) ? span - 8'd6 : '0;
+    rfc_wait_d = (span > 8'd8) ? span - 8'd8 : '0;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -127,42 +132,42 @@ module vd_pwr
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_rank
     vd_pwr_rank u_rank (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .ready_i     (ready_i),
-      .pd_en_i     (cfg_i.pwr.pd_en[r]),
-      .sr_allow_i  (SelfRefresh && !cfg_i.rank_hard[r]),
-      .sr_en_i     (cfg_i.pwr.sr_en[r]),
-      .sr_req_i    (cfg_i.pwr.sr_req[r]),
-      .pd_idle_i   (cfg_i.pwr.pd_idle),
-      .sr_idle_i   (cfg_i.pwr.sr_idle),
-      .xsdll_i     (cfg_i.timing.xsdll),
-      .rfc_wait_i  (rfc_wait_q),
-      .rfc_clear_i (rfc_clear),
-      .soft_i      (!cfg_i.rank_hard[r]),
-      .ref_maint_i (ref_maint_i[r]),
-      .ref_hold_i  (ref_hold_i[r]),
-      .ref_ack_o   (ref_ack_o[r]),
-      .ref_issued_o(ref_issued_o[r]),
-      .sys_maint_i (sys_maint_i[r]),
-      .sys_hold_i  (sys_hold_i[r]),
-      .sys_ack_o   (sys_ack_o[r]),
-      .upd_open_i  (upd_open_i),
-      .hold_next_i (hold_next_i[r]),
-      .slot_ref_i  (slot_ref),
-      .scrub_i     (scrub_i[r]),
-      .maint_o     (maint_o[r]),
-      .hold_o      (hold_o[r]),
-      .maint_ack_i (maint_ack_i[r]),
-      .ack_cmd_i   (pa_issue_i.cmd),
-      .act_i       (act[r]),
-      .work_i      (work_q[r]),
-      .pending_i   (pending_q[r]),
-      .quiet_i     (quiet),
-      .want_o      (want[r]),
-      .low_o       (low_o[r]),
-      .self_o      (self_o[r]),
-      .xsdll_o     (xsdll_o[r])
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .ready_i    (ready_i),
+      .pd_en_i    (cfg_i.pwr.pd_en[r]),
+      .sr_allow_i (SelfRefresh && !cfg_i.rank_hard[r]),
+      .sr_en_i    (cfg_i.pwr.sr_en[r]),
+      .sr_req_i   (cfg_i.pwr.sr_req[r]),
+      .pd_idle_i  (cfg_i.pwr.pd_idle),
+      .sr_idle_i  (cfg_i.pwr.sr_idle),
+      .xsdll_i    (cfg_i.timing.xsdll),
+      .rfc_wait_i (rfc_wait_q),
+      .rfc_clear_i(rfc_clear),
+      .soft_i     (!cfg_i.rank_hard[r]),
+      .ref_maint_i(ref_maint_i[r]),
+      .ref_hold_i (ref_hold_i[r]),
+      .ref_own_o  (ref_own_o[r]),
+      .ref_drop_o (ref_drop_o[r]),
+      .sys_maint_i(sys_maint_i[r]),
+      .sys_hold_i (sys_hold_i[r]),
+      .sys_ack_o  (sys_ack_o[r]),
+      .upd_open_i (upd_open_i),
+      .hold_next_i(hold_next_i[r]),
+      .slot_ref_i (slot_ref),
+      .scrub_i    (scrub_i[r]),
+      .maint_o    (maint_o[r]),
+      .hold_o     (hold_o[r]),
+      .maint_ack_i(maint_ack[r]),
+      .ack_cmd_i  (pa_issue.cmd),
+      .act_i      (act[r]),
+      .work_i     (work[r]),
+      .pending_i  (pending_q[r]),
+      .quiet_i    (quiet),
+      .want_o     (want[r]),
+      .low_o      (low_o[r]),
+      .self_o     (self_o[r]),
+      .xsdll_o    (xsdll_o[r])
     );
   end
 
@@ -214,30 +219,47 @@ module vd_pwr
   // Assertions
   // ===========================================================================
   for (genvar r = 0; r < NumRanks; r++) begin : g_assert
-    `VD_ASSERT(a_ack_is_maint,
-               maint_ack_i[r] |-> pa_issue_i.valid && pa_issue_i.src == SrcMaint &&
-               pa_issue_i.rank == rank_t'(r),
+    `VD_ASSERT(
+        a_ack_is_maint,
+        maint_ack[r] |-> pa_issue.valid && pa_issue.src == SrcMaint && pa_issue.rank == rank_t'(r),
+        clk_i, rst_ni)
+    // A request withdrawn in the two cycles before its decision may still be
+    // acknowledged
+    `VD_ASSERT(a_ref_ack_asked,
+               maint_ack[r] && ref_own_o[r] || ref_drop_o[r] |-> $past(
+                   ref_maint_i[r].valid
+               ) || $past(
+                   ref_maint_i[r].valid, 2
+               ) || $past(
+                   ref_maint_i[r].valid, 3
+               ),
                clk_i, rst_ni)
-    `VD_ASSERT(a_ref_ack_asked, ref_ack_o[r] |-> $past(ref_maint_i[r].valid), clk_i, rst_ni)
-    `VD_ASSERT(a_sys_ack_asked, sys_ack_o[r] |-> $past(sys_maint_i[r].valid), clk_i, rst_ni)
+    `VD_ASSERT(a_sys_ack_asked,
+               sys_ack_o[r] |-> $past(
+                   sys_maint_i[r].valid
+               ) || $past(
+                   sys_maint_i[r].valid, 2
+               ) || $past(
+                   sys_maint_i[r].valid, 3
+               ),
+               clk_i, rst_ni)
     `VD_ASSERT(a_no_command_in_lp, lp_ctrl_req_o |-> !maint_o[r].valid, clk_i, rst_ni)
   end
 
-  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_i, clk_i, rst_ni)
+  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack, clk_i, rst_ni)
   `VD_ASSERT(a_lp_when_ready, lp_ctrl_req_o |-> ready_i, clk_i, rst_ni)
 
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  `VD_COVER(c_pd_entry_rank0, maint_ack_i[0] && pa_issue_i.cmd == CmdPde, clk_i, rst_ni)
-  `VD_COVER(c_pd_entry_rank1, maint_ack_i[1] && pa_issue_i.cmd == CmdPde, clk_i, rst_ni)
-  `VD_COVER(c_pd_entry_rank2, maint_ack_i[2] && pa_issue_i.cmd == CmdPde, clk_i, rst_ni)
-  `VD_COVER(c_pd_entry_rank3, maint_ack_i[3] && pa_issue_i.cmd == CmdPde, clk_i, rst_ni)
-  `VD_COVER(c_pd_exit_rank0, maint_ack_i[0] && pa_issue_i.cmd == CmdPdx, clk_i, rst_ni)
-  `VD_COVER(c_pd_exit_rank1, maint_ack_i[1] && pa_issue_i.cmd == CmdPdx, clk_i, rst_ni)
-  `VD_COVER(c_pd_exit_rank2, maint_ack_i[2] && pa_issue_i.cmd == CmdPdx, clk_i, rst_ni)
-  `VD_COVER(c_pd_exit_rank3, maint_ack_i[3] && pa_issue_i.cmd == CmdPdx, clk_i, rst_ni)
-  `VD_COVER(c_pd_exit_for_cas, |(maint_ack_i & pending_q) && pa_issue_i.cmd == CmdPdx, clk_i,
-            rst_ni)
+  `VD_COVER(c_pd_entry_rank0, maint_ack[0] && pa_issue.cmd == CmdPde, clk_i, rst_ni)
+  `VD_COVER(c_pd_entry_rank1, maint_ack[1] && pa_issue.cmd == CmdPde, clk_i, rst_ni)
+  `VD_COVER(c_pd_entry_rank2, maint_ack[2] && pa_issue.cmd == CmdPde, clk_i, rst_ni)
+  `VD_COVER(c_pd_entry_rank3, maint_ack[3] && pa_issue.cmd == CmdPde, clk_i, rst_ni)
+  `VD_COVER(c_pd_exit_rank0, maint_ack[0] && pa_issue.cmd == CmdPdx, clk_i, rst_ni)
+  `VD_COVER(c_pd_exit_rank1, maint_ack[1] && pa_issue.cmd == CmdPdx, clk_i, rst_ni)
+  `VD_COVER(c_pd_exit_rank2, maint_ack[2] && pa_issue.cmd == CmdPdx, clk_i, rst_ni)
+  `VD_COVER(c_pd_exit_rank3, maint_ack[3] && pa_issue.cmd == CmdPdx, clk_i, rst_ni)
+  `VD_COVER(c_pd_exit_for_cas, |(maint_ack & pending_q) && pa_issue.cmd == CmdPdx, clk_i, rst_ni)
 
 endmodule

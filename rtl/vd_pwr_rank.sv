@@ -26,8 +26,8 @@ module vd_pwr_rank
     // Requests passed on to the arbiter
     input  maint_req_t ref_maint_i,
     input  logic       ref_hold_i,
-    output logic       ref_ack_o,
-    output logic       ref_issued_o,
+    output logic       ref_own_o,
+    output logic       ref_drop_o,
     input  maint_req_t sys_maint_i,
     input  logic       sys_hold_i,
     output logic       sys_ack_o,
@@ -36,7 +36,7 @@ module vd_pwr_rank
     input  logic       slot_ref_i,
     input  logic       scrub_i,
 
-    // Arbiter
+    // Arbiter, and the acknowledge and command of its issue register
     output maint_req_t maint_o,
     output logic       hold_o,
     input  logic       maint_ack_i,
@@ -65,7 +65,8 @@ module vd_pwr_rank
     TargetSelf = 2'd2
   } target_e;
 
-  // Source of the request shown to the arbiter, whose ack comes a cycle later
+  // Source of a request, followed from the request register through the
+  // arbiter's slot to the acknowledge in the issue register
   typedef enum logic [1:0] {
     ShownNone = 2'd0,
     ShownOwn  = 2'd1,
@@ -91,8 +92,10 @@ module vd_pwr_rank
   logic              own_d;
   target_e           target_q;
   target_e           target_d;
-  shown_e            shown_q;
-  shown_e            shown_d;
+  shown_e            req_src_q;
+  shown_e            slot_src_q;
+  shown_e            ack_src_q;
+  maint_req_t        req_q;
   logic              closed_q;
   logic              closed_d;
   logic              owed_q;
@@ -126,22 +129,24 @@ module vd_pwr_rank
   logic              wake_next;
   logic              wake;
   logic              held;
+  logic              low_now;
 
-  assign ref_exit  = ready_i && ref_maint_i.valid && is_exit(ref_maint_i.cmd) && low_o;
+  assign ref_exit  = ready_i && ref_maint_i.valid && is_exit(ref_maint_i.cmd) && low_now;
   // Commit and init requests wait out an update slot, so nothing but the
   // slot's own commands reaches the DFI while a grant may be up. They also
   // wait from the start of a scrub slot to the end of its scrub phase,
   // because a PREA there would close the scrubbed row between its ACT and
-  // its RD.
-  assign fwd_sys   = sys_maint_i.valid && !ref_exit && !upd_open_i && !scrub_i;
+  // its RD. A request taken into the register is decided two cycles later at
+  // the earliest, so both waits start two cycles ahead of the slot.
+  assign fwd_sys   = sys_maint_i.valid && !ref_exit && !upd_open_i && !scrub_i && !hold_next_i;
   assign fwd       = fwd_sys ? sys_maint_i : ref_maint_i;
   assign fwd_valid = fwd_sys || (ready_i && ref_maint_i.valid);
-  assign own_low   = own_q && low_o;
-  assign foreign   = !ready_i || (!own_q && low_o);
+  assign own_low   = own_d && low_now;
+  assign foreign   = !ready_i || (!own_d && low_now);
 
   // A rank in its own self-refresh refreshes itself and has every bank
   // closed, so these requests are acknowledged without a command.
-  assign droppable = ready_i && own_low && (power_q == PowerSelf) && self_covers(fwd.cmd);
+  assign droppable = ready_i && own_low && (power_d == PowerSelf) && self_covers(fwd.cmd);
   assign need      = fwd_valid && !droppable;
 
   always_comb begin
@@ -161,15 +166,14 @@ module vd_pwr_rank
   // rank's last REF still has more than tXP to run. The PDX then lands
   // just before tRFC ends, so the rank stays down for nothing it could use.
   // Hard ranks keep their exit as the latency bound assumes it.
-  assign rfc_wait   = soft_i && own_low && (power_q == PowerDown) && (rfc_left_q != '0);
+  assign rfc_wait   = soft_i && own_low && (power_d == PowerDown) && (rfc_left_q != '0);
   assign rfc_held   = rfc_wait && pending_i && !held;
   assign wake_other = !ready_i || need || (!stay && !held);
   assign wake       = wake_other || (pending_i && !rfc_wait && !held);
 
-  // Work seen in the cycle in which the rank's own PDE is decided counts as
-  // work in power-down. Only the target takes this, because the decision
-  // comes late in the cycle.
-  assign entering   = maint_ack_i && (ack_cmd_i == CmdPde) && (shown_q == ShownOwn);
+  // Work seen in the cycle in which the rank's own PDE reaches the issue
+  // register counts as work in power-down. Only the target takes this.
+  assign entering   = maint_ack_i && (ack_cmd_i == CmdPde) && (ack_src_q == ShownOwn);
   assign rfc_enter  = entering && soft_i && (rfc_left_q != '0);
   assign wake_next  = wake_other || (pending_i && !rfc_wait && !rfc_enter && !held);
 
@@ -187,22 +191,24 @@ module vd_pwr_rank
     return req;
   endfunction
 
-  // No entry is shown while another unit holds the rank, nor in the cycle
-  // before a hold starts, because the arbiter would decide it in the hold's
-  // first cycle. With refresh slots running, the REF owed before a
-  // self-refresh entry comes from the rank's next slot, which keeps it apart
-  // from the REF of every other rank.
+  // The request is shown from the state with the acknowledge of the issue
+  // register applied, so the register takes the next request in the cycle
+  // after the decision. No entry is taken while another unit holds the
+  // rank, nor in the two cycles before a hold starts, because the arbiter
+  // would decide it in the hold's first cycle. With refresh slots running,
+  // the REF owed before a self-refresh entry comes from the rank's next
+  // slot, which keeps it apart from the REF of every other rank.
   logic entry_free;
   logic slot_owed;
 
   assign entry_free = !foreign && !wake && !held && !hold_next_i;
-  assign slot_owed  = owed_q && slot_ref_i;
+  assign slot_owed  = owed_d && slot_ref_i;
 
   always_comb begin
     show     = '0;
     show_src = ShownNone;
 
-    if (foreign || power_q == PowerUp) begin
+    if (foreign || power_d == PowerUp) begin
       if (fwd_valid) begin
         show     = fwd;
         show_src = fwd_sys ? ShownSys : ShownRef;
@@ -210,10 +216,10 @@ module vd_pwr_rank
         show     = own_req(CmdPde);
         show_src = ShownOwn;
       end else if (entry_free && target_q == TargetSelf && !slot_owed) begin
-        show     = own_req(!closed_q ? CmdPrea : owed_q ? CmdRef : CmdSre);
+        show     = own_req(!closed_d ? CmdPrea : owed_d ? CmdRef : CmdSre);
         show_src = ShownOwn;
       end
-    end else if (power_q == PowerDown) begin
+    end else if (power_d == PowerDown) begin
       if (wake || target_q != TargetDown) begin
         show     = own_req(CmdPdx);
         show_src = ShownOwn;
@@ -227,26 +233,44 @@ module vd_pwr_rank
   // Nothing goes to the arbiter while the low-power handshake runs. Work
   // held back after a REF still ends the handshake, so the PHY is awake by
   // the time the PDX may go.
-  assign want_o  = show.valid || rfc_held;
-  assign maint_o = quiet_i ? show : '0;
-  assign shown_d = quiet_i ? show_src : ShownNone;
+  assign want_o = show.valid || rfc_held;
+
+  // The register still holds the acknowledged request in the cycle its ack
+  // reaches the issue register, so the ack masks it there.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      req_q      <= '0;
+      req_src_q  <= ShownNone;
+      slot_src_q <= ShownNone;
+      ack_src_q  <= ShownNone;
+    end else begin
+      req_q      <= quiet_i ? show : '0;
+      req_src_q  <= quiet_i ? show_src : ShownNone;
+      slot_src_q <= maint_o.valid ? req_src_q : ShownNone;
+      ack_src_q  <= slot_src_q;
+    end
+  end
+
+  assign maint_o = maint_ack_i ? '0 : req_q;
 
   // ===========================================================================
   // Holds and acknowledges
   // ===========================================================================
-  // The hold reaches the arbiter's decision, so it comes from state alone. It
-  // drops a cycle after a wake that meets an entry not yet issued. A rank
-  // with CKE low is held whoever lowered it, which also keeps normal commands
-  // from a rank that init never woke.
+  // The hold reaches the arbiter's decision, so it comes from registers
+  // alone, the issue register among them. It drops a cycle after a wake that
+  // meets an entry not yet issued. A rank with CKE low is held whoever
+  // lowered it, which also keeps normal commands from a rank that init never
+  // woke.
   logic own_hold;
 
-  assign own_hold     = ready_i && (low_o || (power_q == PowerUp && target_q != TargetUp));
-  assign hold_o       = own_hold || ref_hold_i || sys_hold_i;
-  assign ref_ack_o    = (maint_ack_i && shown_q == ShownRef) || drop_ref_q;
-  assign ref_issued_o = maint_ack_i && shown_q == ShownRef;
-  assign sys_ack_o    = (maint_ack_i && shown_q == ShownSys) || drop_sys_q;
-  assign low_o        = (power_q != PowerUp);
-  assign self_o       = own_q && (power_q == PowerSelf);
+  assign own_hold   = ready_i && (low_now || (power_d == PowerUp && target_q != TargetUp));
+  assign hold_o     = own_hold || ref_hold_i || sys_hold_i;
+  // The refresh unit reads the acknowledge from its own issue register copy
+  assign ref_own_o  = (ack_src_q == ShownRef);
+  assign ref_drop_o = drop_ref_q;
+  assign sys_ack_o  = (maint_ack_i && ack_src_q == ShownSys) || drop_sys_q;
+  assign low_o      = low_now;
+  assign self_o     = own_q && (power_q == PowerSelf);
 
   // ===========================================================================
   // Next state
@@ -257,7 +281,7 @@ module vd_pwr_rank
   logic idle;
 
   assign idle = !pending_i && !work_i;
-  assign entry_ok = ready_i && idle && !fwd_valid && !held && (power_q == PowerUp || own_low);
+  assign entry_ok = ready_i && idle && !fwd_valid && !held && (power_d == PowerUp || own_low);
   assign down_due = pd_en_i && (pd_count_q >= pd_idle_i);
   // While the REF owed after an exit waits for a slot, the rank may take
   // power-down instead.
@@ -275,11 +299,11 @@ module vd_pwr_rank
       unique case (ack_cmd_i)
         CmdPde: begin
           power_d = PowerDown;
-          own_d   = (shown_q == ShownOwn);
+          own_d   = (ack_src_q == ShownOwn);
         end
         CmdSre: begin
           power_d = PowerSelf;
-          own_d   = (shown_q == ShownOwn);
+          own_d   = (ack_src_q == ShownOwn);
         end
         CmdPdx, CmdSrx: begin
           power_d = PowerUp;
@@ -294,7 +318,11 @@ module vd_pwr_rank
       if (ack_cmd_i == CmdRef) owed_d = 1'b0;
     end
     if (act_i) closed_d = 1'b0;
+  end
 
+  assign low_now = (power_d != PowerUp);
+
+  always_comb begin
     target_d = target_q;
     if (wake_next) begin
       target_d = TargetUp;
@@ -311,7 +339,6 @@ module vd_pwr_rank
       power_q    <= PowerDown;
       own_q      <= 1'b0;
       target_q   <= TargetUp;
-      shown_q    <= ShownNone;
       closed_q   <= 1'b1;
       owed_q     <= 1'b0;
       drop_ref_q <= 1'b0;
@@ -322,12 +349,11 @@ module vd_pwr_rank
       power_q    <= power_d;
       own_q      <= own_d;
       target_q   <= target_d;
-      shown_q    <= shown_d;
       closed_q   <= closed_d;
       owed_q     <= owed_d;
-      // A request seen in the cycle of its ack is stale
-      drop_sys_q <= droppable && fwd_sys && !sys_ack_o;
-      drop_ref_q <= droppable && !fwd_sys && ref_maint_i.valid && !ref_ack_o;
+      // Every source shows its next request in the cycle of its ack
+      drop_sys_q <= droppable && fwd_sys;
+      drop_ref_q <= droppable && !fwd_sys && ref_maint_i.valid;
 
       if (!idle) begin
         pd_count_q <= '0;
@@ -358,8 +384,9 @@ module vd_pwr_rank
   // ===========================================================================
   // DLL lock after a self-refresh exit
   // ===========================================================================
-  // Counted from the SRX decision, one cycle longer than tXSDLL rounds up to,
-  // so the refresh slot can tell that a scrub read would wait for the DLL.
+  // Counted from the SRX in the issue register, one cycle longer than tXSDLL
+  // rounds up to, so the refresh slot can tell that a scrub read would wait
+  // for the DLL. The refresh slot sees its PREA from the same register.
   localparam int unsigned XsdllWidth = 10;
 
   logic [XsdllWidth-1:0] xsdll_q;
@@ -385,29 +412,30 @@ module vd_pwr_rank
   logic own_shown;
   logic exit_shown;
 
-  assign own_shown  = maint_o.valid && shown_d == ShownOwn;
-  assign exit_shown = maint_o.valid && is_exit(maint_o.cmd);
+  assign own_shown  = quiet_i && show.valid && show_src == ShownOwn;
+  assign exit_shown = quiet_i && show.valid && is_exit(show.cmd);
 
-  `VD_ASSERT(a_ack_was_shown, maint_ack_i |-> shown_q != ShownNone, clk_i, rst_ni)
-  `VD_ASSERT(a_one_ack, !(ref_ack_o && sys_ack_o), clk_i, rst_ni)
-  `VD_ASSERT(a_drop_in_self, drop_ref_q || drop_sys_q |-> $past(power_q == PowerSelf && own_q),
+  `VD_ASSERT(a_ack_was_shown, maint_ack_i |-> ack_src_q != ShownNone, clk_i, rst_ni)
+  `VD_ASSERT(a_ack_masks_request, maint_ack_i |-> !maint_o.valid, clk_i, rst_ni)
+  `VD_ASSERT(a_one_ack, !((maint_ack_i && ref_own_o || ref_drop_o) && sys_ack_o), clk_i, rst_ni)
+  `VD_ASSERT(a_drop_in_self, drop_ref_q || drop_sys_q |-> $past(power_d == PowerSelf && own_d),
              clk_i, rst_ni)
   `VD_ASSERT(a_hold_while_low, ready_i && low_o |-> hold_o, clk_i, rst_ni)
   `VD_ASSERT(a_own_only_low, own_q |-> power_q != PowerUp, clk_i, rst_ni)
-  `VD_ASSERT(a_own_exit_when_low, own_shown && exit_shown |-> power_q != PowerUp, clk_i, rst_ni)
-  `VD_ASSERT(a_command_when_up, maint_o.valid && !exit_shown && !foreign |-> power_q == PowerUp,
-             clk_i, rst_ni)
-  `VD_ASSERT(a_ref_before_self, own_shown && maint_o.cmd == CmdSre |-> !owed_q, clk_i, rst_ni)
+  `VD_ASSERT(a_own_exit_when_low, own_shown && exit_shown |-> power_d != PowerUp, clk_i, rst_ni)
+  `VD_ASSERT(a_command_when_up,
+             quiet_i && show.valid && !exit_shown && !foreign |-> power_d == PowerUp, clk_i, rst_ni)
+  `VD_ASSERT(a_ref_before_self, own_shown && show.cmd == CmdSre |-> !owed_d, clk_i, rst_ni)
   `VD_ASSERT(a_no_entry_before_slot, own_shown && hold_next_i |-> exit_shown, clk_i, rst_ni)
   `VD_ASSERT(a_no_entry_when_held, own_shown && held |-> exit_shown, clk_i, rst_ni)
-  `VD_ASSERT(a_own_ref_without_slots, own_shown && maint_o.cmd == CmdRef |-> !slot_ref_i, clk_i,
+  `VD_ASSERT(a_own_ref_without_slots, own_shown && show.cmd == CmdRef |-> !slot_ref_i, clk_i,
              rst_ni)
-  `VD_ASSERT(a_self_entry_allowed, own_shown && maint_o.cmd == CmdSre |-> sr_allow_i, clk_i, rst_ni)
+  `VD_ASSERT(a_self_entry_allowed, own_shown && show.cmd == CmdSre |-> sr_allow_i, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_maint_known, maint_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_hold_known, hold_o, clk_i, rst_ni)
-  `VD_ASSERT(a_issued_is_ack, ref_issued_o |-> ref_ack_o, clk_i, rst_ni)
-  `VD_ASSERT(a_no_sys_in_scrub, scrub_i |-> shown_d != ShownSys, clk_i, rst_ni)
-  // tREFPDEN is met only by the cycle a maintenance request waits after a
+  `VD_ASSERT(a_drop_not_issued, !(ref_drop_o && maint_ack_i && ref_own_o), clk_i, rst_ni)
+  `VD_ASSERT(a_no_sys_in_scrub, scrub_i |-> show_src != ShownSys, clk_i, rst_ni)
+  // tREFPDEN is met only by the cycles a maintenance request waits after a
   // command of its rank, so a PDE never follows a REF in the next cycle
   `VD_ASSERT(a_pde_after_ref, maint_ack_i && ack_cmd_i == CmdPde |-> !$past
                               (maint_ack_i && ack_cmd_i == CmdRef), clk_i, rst_ni)
@@ -417,7 +445,7 @@ module vd_pwr_rank
              rst_ni)
   `VD_ASSERT(
       a_exit_for_work_after_rfc,
-      ready_i && quiet_i && own_low && power_q == PowerDown && pending_i && !held && rfc_left_q == '0 |-> exit_shown,
+      ready_i && quiet_i && own_low && power_d == PowerDown && pending_i && !held && rfc_left_q == '0 |-> exit_shown,
       clk_i, rst_ni)
   `VD_ASSERT(a_rfc_wait_only_down, rfc_wait |-> low_o && !self_o, clk_i, rst_ni)
   `VD_ASSERT(a_rfc_wait_soft, rfc_wait |-> soft_i, clk_i, rst_ni)
@@ -428,7 +456,7 @@ module vd_pwr_rank
   // ===========================================================================
   logic own_ack;
 
-  assign own_ack = maint_ack_i && shown_q == ShownOwn;
+  assign own_ack = maint_ack_i && ack_src_q == ShownOwn;
 
   `VD_COVER(c_sr_entry_request, own_ack && ack_cmd_i == CmdSre && sr_req_i, clk_i, rst_ni)
   `VD_COVER(c_sr_entry_idle, own_ack && ack_cmd_i == CmdSre && !sr_req_i && sr_en_i, clk_i, rst_ni)

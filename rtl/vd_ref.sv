@@ -14,12 +14,19 @@ module vd_ref
     input vd_reg_pkg::cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Maintenance commands and holds to the arbiter
+    // Maintenance commands and holds to the arbiter, through the power unit.
+    // The acknowledge of a rank in the issue register is the refresh unit's
+    // when the power unit owns it to this unit. Only the command and the
+    // acknowledges of the decision are read.
     output maint_req_t [NumRanks-1:0] maint_o,
-    input  logic       [NumRanks-1:0] maint_ack_i,
-    input  logic       [NumRanks-1:0] ref_issued_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input  issued_t                   issued_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic       [NumRanks-1:0] ack_own_i,
+    input  logic       [NumRanks-1:0] ack_drop_i,
     output logic       [NumRanks-1:0] hold_o,
     output logic       [NumRanks-1:0] hold_next_o,
+    output logic       [NumRanks-1:0] hold_soon_o,
     input  logic       [NumRanks-1:0] soft_busy_i,
 
     // Power state and ranks that init never woke
@@ -57,9 +64,16 @@ module vd_ref
 
   // Last phase of a command and its burst after the DFI latencies, nCK
   localparam slot_nck_t DrainMargin = slot_nck_t'(8);
-  // The last line's ACT may still be decided in the first stop cycle, and
-  // its data phases round up by one more cycle
-  localparam cyc_t StopMargin = cyc_t'(1);
+  // The last line's ACT may still be decided in the first stop cycle, its
+  // data phases round up by one more cycle, and the scrubber sees its last
+  // PRE from its issue register copy
+  localparam cyc_t StopMargin = cyc_t'(2);
+  // Request and acknowledge pipeline of a self-refresh exit in the update
+  // slot, and of the power-down exit that a refresh slot may start with
+  localparam cyc_t ExitMargin = cyc_t'(3);
+  localparam cyc_t WakeMargin = cyc_t'(11);
+  // Cycles from a change of the active set until every slot length follows it
+  localparam int unsigned SettleCycles = 7;
   localparam credit_t CreditMax = 5'sd8;
   localparam credit_t CreditMin = -5'sd8;
   localparam credit_t CreditTop = 5'sd15;
@@ -99,9 +113,9 @@ module vd_ref
   // and in self-refresh it leaves tXS after the SRX before its end.
   //
   // The terms are registered between the package functions, so the lengths
-  // follow the active set seven cycles late. A slot that starts within seven
-  // cycles of a commit runs with the old length, and the timing state of the
-  // arbiter still keeps the DRAM legal then.
+  // follow the active set seven cycles late. No slot starts in that time: a
+  // commit copies the set only while no window begins within it (idle_o),
+  // and a new window length holds back the next window start.
   slot_nck_t d_q, rtw_d_q, wtr_gap_q, close_q, q_rd_q, line_fixed_q;
   slot_nck_t q_wr_q, turn_gap_q, base_q;
   slot_nck_t turn_q, line_rest_q, line_q, scrub_nck_q, ref_nck_q;
@@ -123,7 +137,7 @@ module vd_ref
     read_data  = slot_nck_t'(cfg_i.dfi.trddata_en) + slot_nck_t'(cfg_i.dfi.tphy_rdlat);
     data_d     = 8'(vd_reg_pkg::slot_max(write_data, read_data));
     exit_nck   = slot_nck_t'(cfg_i.timing.cke) + slot_nck_t'(cfg_i.timing.xp);
-    wake_d     = to_cycles(exit_nck) + cyc_t'(8);
+    wake_d     = to_cycles(exit_nck) + WakeMargin;
     if (cfg_i.pwr.lp_en) wake_d = wake_d + cyc_t'(cfg_i.pwr.lp_wakeup_cycles);
     scrub_on_d = ScrubEnable && cfg_i.refresh.scrub_en && (cfg_i.refresh.scrub_count != '0);
     rfc_zq_d = vd_reg_pkg::slot_max(slot_nck_t'(cfg_i.timing.rfc), vd_reg_pkg::SlotNextGap) +
@@ -200,7 +214,7 @@ module vd_ref
       stop_q    <= to_cycles(tail_nck_q) + StopMargin;
       upd_len_q <= cyc_min(cyc_t'(upd_slot_q), window_q);
       drain_q   <= cyc_t'(CmdDelay) + to_cycles(slot_nck_t'(data_q) + DrainMargin);
-      exit_q    <= to_cycles(vd_reg_pkg::SlotPaWait + slot_nck_t'(xs_q)) + cyc_t'(2);
+      exit_q    <= to_cycles(vd_reg_pkg::SlotPaWait + slot_nck_t'(xs_q)) + ExitMargin;
     end
   end
 
@@ -211,25 +225,37 @@ module vd_ref
   // exceeds tREFI. Rank k refreshes at the start of window 2k, which offsets
   // the ranks by a quarter of the frame. Window 1 holds the update slot, and
   // windows 3, 5 and 7 take postponed and pulled-in refreshes of soft ranks.
+  // A commit that changes a nonzero W holds the next window start until the
+  // slot lengths of the new set have settled.
+  localparam cyc_t SettleLead = cyc_t'(SettleCycles + 3);
+
   cyc_t       pos_q;
   logic [2:0] win_q;
   logic       start_q;
   logic [2:0] win_d;
-  logic frame_on, tick;
+  logic [2:0] settle_q;
+  logic frame_on, tick, near;
 
   assign frame_on = (window_q != '0);
-  assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1));
+  assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1)) && (settle_q == '0);
   assign win_d    = tick ? win_q + 3'd1 : win_q;
+  assign near     = frame_on && (pos_q + SettleLead >= window_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pos_q   <= '0;
-      win_q   <= 3'd7;
-      start_q <= 1'b0;
+      pos_q    <= '0;
+      win_q    <= 3'd7;
+      start_q  <= 1'b0;
+      settle_q <= '0;
     end else begin
       pos_q   <= tick || !frame_on ? '0 : pos_q + cyc_t'(1);
       win_q   <= win_d;
       start_q <= tick;
+      if (frame_on && window_d != window_q) begin
+        settle_q <= 3'(SettleCycles);
+      end else if (settle_q != '0) begin
+        settle_q <= settle_q - 3'd1;
+      end
     end
   end
 
@@ -302,10 +328,15 @@ module vd_ref
   logic upd_window, hard_window, ref_go, upd_go, slot_scrub;
   logic [NumRanks-1:0] ref_done;
   logic [NumRanks-1:0] ref_placed;
+  logic [NumRanks-1:0] ref_issued;
+  logic [NumRanks-1:0] maint_ack;
+
+  assign ref_issued = issued_i.ack & ack_own_i;
+  assign maint_ack  = ref_issued | ack_drop_i;
 
   // Only a REF that reaches the DFI pays off the credit. One that a rank in
   // its own self-refresh completes without a command does not.
-  assign ref_placed = ref_done & ref_issued_i;
+  assign ref_placed = ref_done & ref_issued;
 
   // A soft rank owes one refresh at the start of its own window. It must
   // refresh once eight are owed, may postpone while busy, and pulls refreshes
@@ -344,8 +375,12 @@ module vd_ref
     slot_scrub = scrub_on_q && (hard_window || !busy_q[ref_rank]
                                 || (busy_skip_q[ref_rank] == BusySkipLast));
 
+    // A request that the power unit registers is decided two cycles later
+    // at the earliest, so a hold that may start in two cycles is announced
+    // too. The owner of a soft window is not known then.
     for (int r = 0; r < NumRanks; r++) begin
       hold_next_o[r] = upd_go || (ref_go && (ref_rank == rank_t'(r)));
+      hold_soon_o[r] = tick && (win_d == 3'd1 || !hard_q[r] || (win_owner == rank_t'(r)));
     end
 
     for (int r = 0; r < NumRanks; r++) begin
@@ -411,7 +446,7 @@ module vd_ref
     .self_i       (self_i),
     .xsdll_i      (xsdll_i),
     .maint_o      (ref_maint),
-    .maint_ack_i  (maint_ack_i),
+    .maint_ack_i  (maint_ack),
     .hold_o       (ref_hold),
     .open_o       (ref_open),
     .ref_done_o   (ref_done),
@@ -436,7 +471,7 @@ module vd_ref
     .phymstr_req_i(dfi_i.phymstr_req),
     .phymstr_sr_i (dfi_i.phymstr_state_sel),
     .maint_o      (upd_maint),
-    .maint_ack_i  (maint_ack_i),
+    .maint_ack_i  (maint_ack),
     .hold_o       (upd_hold),
     .open_o       (upd_open),
     .ctrlupd_req_o(ctrlupd_req_o),
@@ -461,8 +496,10 @@ module vd_ref
     end
   end
 
+  // Quiet for a commit: no slot open, and none starts before the slot
+  // lengths can follow a set copied now
   assign slot_o = {upd_open, ref_open};
-  assign idle_o = !upd_open && (ref_open == '0);
+  assign idle_o = !upd_open && (ref_open == '0) && !start_q && !near && (settle_q == '0);
 
   // ===========================================================================
   // Assertions
@@ -475,9 +512,18 @@ module vd_ref
   `VD_ASSERT_KNOWN(a_dfi_known, {ctrlupd_req_o, phyupd_ack_o, phymstr_ack_o}, clk_i, rst_ni)
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_assert
-    `VD_ASSERT(a_request_in_slot, !maint_o[r].valid || slot_o[r] || upd_open, clk_i, rst_ni)
+    `VD_ASSERT(a_request_in_slot, !maint_o[r].valid || slot_o[r] || upd_open || upd_go, clk_i,
+               rst_ni)
     `VD_ASSERT(a_hold_in_slot, !hold_o[r] || slot_o[r] || upd_open, clk_i, rst_ni)
-    `VD_ASSERT(a_ack_after_request, maint_ack_i[r] |-> $past(maint_o[r].valid), clk_i, rst_ni)
+    `VD_ASSERT(a_ack_after_request,
+               maint_ack[r] |-> $past(
+                   maint_o[r].valid
+               ) || $past(
+                   maint_o[r].valid, 2
+               ) || $past(
+                   maint_o[r].valid, 3
+               ),
+               clk_i, rst_ni)
     `VD_ASSERT(a_credit_floor, owed_q[r] >= CreditMin, clk_i, rst_ni)
     `VD_ASSERT(a_no_slot_in_self, !(ref_go && ref_rank == rank_t'(r) && !hard_window) || !self_i[r],
                clk_i, rst_ni)

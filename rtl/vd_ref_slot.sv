@@ -23,7 +23,8 @@ module vd_ref_slot
     input logic  [NumRanks-1:0] self_i,
     input logic  [NumRanks-1:0] xsdll_i,
 
-    // Arbiter
+    // Request register of the power unit, and the acknowledge of the issue
+    // register
     output maint_req_t [NumRanks-1:0] maint_o,
     input  logic       [NumRanks-1:0] maint_ack_i,
     output logic       [NumRanks-1:0] hold_o,
@@ -40,6 +41,11 @@ module vd_ref_slot
 );
 
   typedef logic [CycWidth-1:0] cyc_t;
+
+  // The request shown in a cycle is decided two cycles later at the
+  // earliest, and acknowledged in the cycle after that. It is withdrawn
+  // for the last two cycles, so every acknowledge falls inside the slot.
+  localparam cyc_t CutLeft = cyc_t'(2);
 
   typedef enum logic [2:0] {
     SlotIdle     = 3'd0,
@@ -62,17 +68,20 @@ module vd_ref_slot
   logic hold_q, hold_d;
 
   logic busy, ack, last, cut, scrubbing;
+  logic show_valid;
+  cmd_e show_cmd;
 
   // ===========================================================================
   // Sequence
   // ===========================================================================
   // left_q counts the cycles still to come after the current one. The
-  // request is withdrawn for the last cycle, because the arbiter decides from
-  // the request of the previous cycle and nothing may issue after the slot.
+  // request goes to the power unit's register from the next state, with the
+  // acknowledge applied, and a new slot shows its first request from its
+  // first cycle.
   assign busy      = (state_q != SlotIdle);
   assign ack       = busy && maint_ack_i[rank_q];
   assign last      = busy && (left_q == '0);
-  assign cut       = busy && (left_q == cyc_t'(1));
+  assign cut       = busy && (left_q == CutLeft);
   assign scrubbing = (state_q == SlotScrub) || (state_q == SlotScrubRun);
 
   always_comb begin
@@ -141,6 +150,8 @@ module vd_ref_slot
       valid_d = 1'b0;
       hold_d  = 1'b0;
     end
+    show_valid = valid_d;
+    show_cmd   = cmd_d;
 
     if (start_i) begin
       state_d = SlotPrea;
@@ -149,7 +160,7 @@ module vd_ref_slot
       zq_d    = zq_i;
       scrub_d = scrub_i;
       left_d  = len_i - cyc_t'(1);
-      valid_d = (len_i > cyc_t'(1));
+      valid_d = (len_i > CutLeft + cyc_t'(1));
       cmd_d   = CmdPrea;
       hold_d  = 1'b1;
     end
@@ -187,8 +198,8 @@ module vd_ref_slot
       logic here;
       here             = (rank_q == rank_t'(r));
       maint_o[r]       = '0;
-      maint_o[r].valid = valid_q && here;
-      maint_o[r].cmd   = (valid_q && here) ? cmd_q : CmdNop;
+      maint_o[r].valid = show_valid && here;
+      maint_o[r].cmd   = (show_valid && here) ? show_cmd : CmdNop;
       hold_o[r]        = hold_q && here;
       open_o[r]        = busy && here;
       scrub_start_o[r] = (state_q == SlotScrub) && here;
@@ -197,9 +208,8 @@ module vd_ref_slot
     end
   end
 
-  // An ack in the last cycle belongs to the request withdrawn there, whose
-  // command is still in cmd_q. This stays apart from the outputs above, which
-  // the arbiter reads in the same cycle as it acks.
+  // An ack belongs to the command still in cmd_q, which moves on only at the
+  // end of the cycle of the ack.
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       ref_done_o[r] = ack && (rank_q == rank_t'(r)) && (cmd_q == CmdRef);
@@ -214,6 +224,8 @@ module vd_ref_slot
   `VD_ASSERT(a_start_len, !start_i || (len_i != '0), clk_i, rst_ni)
   `VD_ASSERT(a_request_held, valid_q && !ack && !cut |=> valid_q && $stable(cmd_q), clk_i, rst_ni)
   `VD_ASSERT(a_no_request_last, !(last && valid_q), clk_i, rst_ni)
+  `VD_ASSERT(a_no_request_shown_late, !(busy && left_q <= CutLeft && show_valid), clk_i, rst_ni)
+  `VD_ASSERT(a_ack_inside_slot, maint_ack_i[rank_q] && $past(busy) |-> busy, clk_i, rst_ni)
   `VD_ASSERT(a_request_held_rank, !valid_q || hold_q, clk_i, rst_ni)
   `VD_ASSERT(a_hard_hold_whole_slot, !(busy && hard_q) || hold_q, clk_i, rst_ni)
   `VD_ASSERT(a_no_request_in_scrub, !(scrubbing && valid_q), clk_i, rst_ni)

@@ -27,7 +27,8 @@ module vd_ref_upd
     input logic phymstr_req_i,
     input logic phymstr_sr_i,
 
-    // Arbiter
+    // Request register of the power unit, and the acknowledge of the issue
+    // register
     output maint_req_t [NumRanks-1:0] maint_o,
     input  logic       [NumRanks-1:0] maint_ack_i,
     output logic                      hold_o,
@@ -45,6 +46,9 @@ module vd_ref_upd
   // Requests and acknowledges drop this many cycles before the hold, so the
   // PHY has seen them low before the first command after the slot.
   localparam cyc_t TailCycles = cyc_t'(2);
+  // A request shown in a cycle is acknowledged three cycles later at the
+  // latest, so requests end this many cycles before the slot does.
+  localparam cyc_t CutLeft = cyc_t'(2);
   // Shortest controller update request when the PHY does not acknowledge
   localparam count_t CtrlupdMin = count_t'(8);
 
@@ -95,6 +99,7 @@ module vd_ref_upd
   logic master_last_q, master_last_d;
   logic sr_q, sr_d;
   logic seen_q, seen_d;
+  logic flight_q, flight_d;
   logic ctrlupd_q, ctrlupd_d;
   logic phyupd_q, phyupd_d;
   logic phymstr_q, phymstr_d;
@@ -105,7 +110,7 @@ module vd_ref_upd
 
   assign busy    = (state_q != UpdIdle);
   assign last    = busy && (left_q == '0);
-  assign cut     = busy && (left_q == cyc_t'(1));
+  assign cut     = busy && (left_q <= CutLeft);
   assign stop    = sr_q ? exit_i + TailCycles : TailCycles;
   assign late    = (left_q <= stop);
   assign acked   = busy ? maint_ack_i : '0;
@@ -127,6 +132,7 @@ module vd_ref_upd
     master_last_d = master_last_q;
     sr_d          = sr_q;
     seen_d        = seen_q;
+    flight_d      = 1'b0;
     ctrlupd_d     = ctrlupd_q;
     phyupd_d      = phyupd_q;
     phymstr_d     = phymstr_q;
@@ -201,11 +207,13 @@ module vd_ref_upd
         end
       end
 
-      // A withdrawn request may still be acked in the first cycle here, so
-      // SRX goes out only once nothing is outstanding. The slot then runs to
-      // its end, which covers tXS.
+      // A withdrawn request may still be acked in the first two cycles
+      // here, so SRX goes out only once nothing is outstanding. The slot then
+      // runs to its end, which covers tXS.
       UpdSrx: begin
-        if (mask_q == '0 && in_sr_d != '0) begin
+        if (mask_q == '0 && !flight_q) begin
+          flight_d = 1'b1;
+        end else if (mask_q == '0 && in_sr_d != '0) begin
           mask_d = in_sr_d;
           cmd_d  = CmdSrx;
         end else if (mask_q == '0) begin
@@ -274,7 +282,7 @@ module vd_ref_upd
       seen_d        = 1'b0;
       if (master_d) begin
         state_d = UpdPrea;
-        mask_d  = (len_i > cyc_t'(1)) ? '1 : '0;
+        mask_d  = (len_i > CutLeft + cyc_t'(1)) ? '1 : '0;
       end
     end
   end
@@ -293,6 +301,7 @@ module vd_ref_upd
       master_last_q <= 1'b0;
       sr_q          <= 1'b0;
       seen_q        <= 1'b0;
+      flight_q      <= 1'b0;
       ctrlupd_q     <= 1'b0;
       phyupd_q      <= 1'b0;
       phymstr_q     <= 1'b0;
@@ -309,6 +318,7 @@ module vd_ref_upd
       master_last_q <= master_last_d;
       sr_q          <= sr_d;
       seen_q        <= seen_d;
+      flight_q      <= flight_d;
       ctrlupd_q     <= ctrlupd_d;
       phyupd_q      <= phyupd_d;
       phymstr_q     <= phymstr_d;
@@ -318,11 +328,12 @@ module vd_ref_upd
   // ===========================================================================
   // Outputs
   // ===========================================================================
+  // The power unit registers the next state, acknowledge applied
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       maint_o[r]       = '0;
-      maint_o[r].valid = mask_q[r];
-      maint_o[r].cmd   = mask_q[r] ? cmd_q : CmdNop;
+      maint_o[r].valid = mask_d[r];
+      maint_o[r].cmd   = mask_d[r] ? cmd_d : CmdNop;
     end
   end
 
@@ -339,7 +350,8 @@ module vd_ref_upd
 
   assign grant = ctrlupd_q || phyupd_q || phymstr_q;
 
-  `VD_ASSERT(a_ack_after_request, acked != '0 |-> (acked & ~$past(mask_q)) == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_ack_after_request, acked != '0 |-> (acked & ~(mask_q | $past(mask_q) | $past
+                                  (mask_q, 2))) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_start_when_idle, !start_i || !busy, clk_i, rst_ni)
   `VD_ASSERT(a_start_len, !start_i || (len_i != '0), clk_i, rst_ni)
   `VD_ASSERT_ONEHOT0(a_one_grant, {ctrlupd_q, phyupd_q, phymstr_q}, clk_i, rst_ni)

@@ -184,9 +184,11 @@ package vd_reg_pkg;
   // Level 2 wait of one command of a rank, W_pa
   localparam slot_nck_t SlotPaWait = slot_nck_t'(4 * NumRanks + 1);
 
-  // A request follows the ack of the previous one two cycles later at the
-  // earliest, so tRP and tRFC count as at least 8 nCK in a slot.
-  localparam slot_nck_t SlotNextGap = slot_nck_t'(8);
+  // A request is decided three cycles after the decision of the previous
+  // one at the earliest, because its acknowledge comes from the issue
+  // register and the request from the power unit's register. tRP and tRFC
+  // therefore count as at least 12 nCK in a slot.
+  localparam slot_nck_t SlotNextGap = slot_nck_t'(12);
 
   function automatic slot_nck_t slot_max(input slot_nck_t a, input slot_nck_t b);
     return (a > b) ? a : b;
@@ -194,7 +196,11 @@ package vd_reg_pkg;
 
   // The scrub phase adds its lines and this much for the PREA to ACT and
   // PRE to REF hand-overs, whose request pipeline tRP does not always cover
-  localparam slot_nck_t SlotScrubMargin = slot_nck_t'(16);
+  localparam slot_nck_t SlotScrubMargin = slot_nck_t'(24);
+
+  // The first request of a slot reaches the arbiter two cycles after the
+  // slot starts, so T_close is at least two cycles
+  localparam slot_nck_t SlotCloseMin = slot_nck_t'(2 * NumPhases);
 
   // Q_rd, Q_wr, T_turn and their parts stay below 2^12 nCK for any timing set.
   // Their differences are taken at that width or at the field width, so that
@@ -233,7 +239,7 @@ package vd_reg_pkg;
     slot_nck_t close;
     close = slot_max(slot_nck_t'(t.ras), slot_nck_t'(t.rtp));
     close = slot_max(close, slot_nck_t'(t.cwl) + slot_nck_t'(BurstBeats / 2) + slot_nck_t'(t.wr));
-    return slot_max(close + slot_nck_t'(3), slot_nck_t'(NumPhases));
+    return slot_max(close + slot_nck_t'(3), SlotCloseMin);
   endfunction
 
   // N_slot without scrub lines

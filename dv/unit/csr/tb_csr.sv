@@ -313,13 +313,13 @@ module tb_csr;
         + 2;
     line = imax(int'(t.rp), 12) + imax(int'(t.rcd), 8) + int'(t.cl) + int'(t.wr) + 4 * rmw +
         2 * 17 + 6 * turn + q_rd + q_wr + 10;
-    nck = imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 4) + 2 * 17 +
-        imax(int'(t.rp), 8) + imax(int'(t.rfc), 8);
+    nck = imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 8) + 2 * 17 +
+        imax(int'(t.rp), 12) + imax(int'(t.rfc), 12);
     if (c.refresh.zq_en) nck += int'(t.zqcs) + 17;
     if (ScrubEnable && c.refresh.scrub_en && c.refresh.scrub_count != 0) begin
-      nck += int'(c.refresh.scrub_count) * line + 16;
+      nck += int'(c.refresh.scrub_count) * line + 24;
     end
-    wake = (int'(t.cke) + int'(t.xp) + 3) / 4 + 8;
+    wake = (int'(t.cke) + int'(t.xp) + 3) / 4 + 11;
     if (c.pwr.lp_en) wake += int'(c.pwr.lp_wakeup_cycles);
     return (nck + 3) / 4 + (c.pwr.pd_en[rank] ? wake : 0);
   endfunction
@@ -710,10 +710,14 @@ module tb_csr;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
         maint_ack[r] <= 1'b0;
-        check(hold[r] == maint[r].valid, $sformatf("hold_o[%0d] differs from the request", r));
+        // The request drops in the cycle of its acknowledge, the hold after
+        // it, and hold_next_o announces the hold for two cycles
+        check(hold[r] == (maint[r].valid || maint_ack[r]), $sformatf(
+              "hold_o[%0d] differs from the request", r));
         check(!hold[r] || hold_q[r] || hold_next_q[r], $sformatf(
               "hold_o[%0d] rose without hold_next_o", r));
-        check(!hold_next_q[r] || hold[r], $sformatf("hold_next_o[%0d] without a hold after it", r));
+        check(!hold_next_q[r] || hold[r] || hold_next[r], $sformatf(
+              "hold_next_o[%0d] without a hold after it", r));
         if (maint[r].valid && !maint_ack[r] && !ack_hold) begin
           if (ack_wait[r] == 0) begin
             ack_wait[r] = $urandom_range(1, 6);

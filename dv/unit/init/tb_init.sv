@@ -57,7 +57,7 @@ module tb_init;
     .table_addr_o  (table_addr),
     .table_data_i  (table_data),
     .maint_o       (maint),
-    .maint_ack_i   (maint_ack),
+    .maint_ack_i   (issued_ack),
     .hold_o        (hold),
     .dram_reset_n_o(dram_reset_n),
     .dfi_i         (dfi_in),
@@ -73,11 +73,16 @@ module tb_init;
   always @(posedge clk) table_data <= table_mem[table_addr];
 
   // ===========================================================================
-  // Arbiter: each request registered, then decided after a random wait,
-  // one rank a cycle in turn, never in the cycle after a command of its rank
+  // Arbiter: each request registered in the power unit and again in the
+  // arbiter, then decided after a random wait, one rank a cycle in turn,
+  // never in the cycle after a command of its rank. The acknowledge reaches
+  // the player from the issue register, which masks the power unit's copy.
   // ===========================================================================
+  maint_req_t [NumRanks-1:0] pwr_q;
+  maint_req_t [NumRanks-1:0] pwr_view;
+  logic       [NumRanks-1:0] issued_ack;
   maint_req_t [NumRanks-1:0] slot_q;
-  int                        late_q    [NumRanks];
+  int                        late_q     [NumRanks];
   logic       [NumRanks-1:0] touched_q;
   int                        ptr_q;
   issue_t                    issue;
@@ -101,19 +106,27 @@ module tb_init;
     end
   end
 
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) pwr_view[r] = issued_ack[r] ? '0 : pwr_q[r];
+  end
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      slot_q    <= '0;
-      touched_q <= '0;
-      ptr_q     <= 0;
+      pwr_q      <= '0;
+      issued_ack <= '0;
+      slot_q     <= '0;
+      touched_q  <= '0;
+      ptr_q      <= 0;
       foreach (late_q[r]) late_q[r] = 0;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (maint[r] != slot_q[r]) late_q[r] = $urandom_range(0, 3);
+        if (pwr_view[r] != slot_q[r]) late_q[r] = $urandom_range(0, 3);
         else if (late_q[r] > 0) late_q[r]--;
       end
-      slot_q    <= maint;
-      touched_q <= maint_ack;
+      pwr_q      <= maint;
+      issued_ack <= maint_ack;
+      slot_q     <= pwr_view;
+      touched_q  <= maint_ack;
       if (issue.valid) ptr_q <= (int'(issue.rank) + 1) % NumRanks;
     end
   end

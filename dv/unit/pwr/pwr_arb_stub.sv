@@ -30,23 +30,24 @@ module pwr_arb_stub
   // the first commands after an exit. Bank timing does not matter here.
   // The state changes by nonblocking assignment only, so every process that
   // reads this cycle's decision at the clock edge sees the same one.
-  cke_e                      cke       [NumRanks];
-  longint                    last_pde  [NumRanks];
-  longint                    last_pdx  [NumRanks];
-  longint                    last_sre  [NumRanks];
-  longint                    last_srx  [NumRanks];
-  longint                    last_rise [NumRanks];
-  longint                    last_rd   [NumRanks];
-  longint                    last_wr   [NumRanks];
-  longint                    last_ref  [NumRanks];
-  longint                    last_zqcs [NumRanks];
-  longint                    last_prea [NumRanks];
-  logic       [NumBanks-1:0] open_q    [NumRanks];
+  cke_e                      cke        [NumRanks];
+  longint                    last_pde   [NumRanks];
+  longint                    last_pdx   [NumRanks];
+  longint                    last_sre   [NumRanks];
+  longint                    last_srx   [NumRanks];
+  longint                    last_rise  [NumRanks];
+  longint                    last_rd    [NumRanks];
+  longint                    last_wr    [NumRanks];
+  longint                    last_ref   [NumRanks];
+  longint                    last_zqcs  [NumRanks];
+  longint                    last_prea  [NumRanks];
+  logic       [NumBanks-1:0] open_q     [NumRanks];
 
   // Request registered one cycle, as in the arbiter
   maint_req_t [NumRanks-1:0] slot_q;
   logic       [NumRanks-1:0] touched_q;
-  int                        late_q    [NumRanks];
+  logic       [NumRanks-1:0] touched_qq;
+  int                        late_q     [NumRanks];
   int                        pick_q;
   int                        pa_ptr_q;
   bit                        write_q;
@@ -163,7 +164,7 @@ module pwr_arb_stub
     end
 
     // One PRE, ACT or maintenance command, round-robin over the ranks. A
-    // maintenance request takes its rank's place, waits out a cycle after
+    // maintenance request takes its rank's place, waits out two cycles after
     // any command of its rank and never meets a CAS of it.
     for (int i = 0; i < NumRanks && !pa_issue_o.valid; i++) begin
       int   r;
@@ -171,7 +172,7 @@ module pwr_arb_stub
       cmd_e cmd;
       r = (pa_ptr_q + i) % NumRanks;
       if (slot_q[r].valid) begin
-        if (late_q[r] == 0 && !touched_q[r] && r != cas_rank) begin
+        if (late_q[r] == 0 && !touched_q[r] && !touched_qq[r] && r != cas_rank) begin
           p = phase_at(earliest(r, slot_q[r].cmd), cas_phase);
           if (p < NumPhases) begin
             pa_issue_o.valid = 1'b1;
@@ -228,13 +229,14 @@ module pwr_arb_stub
         open_q[r]    <= '0;
         late_q[r]    <= 0;
       end
-      slot_q    <= '0;
-      touched_q <= '0;
-      pick_q    <= 0;
-      pa_ptr_q  <= 0;
-      write_q   <= 1'b0;
-      bank_q    <= 0;
-      pre_q     <= 1'b0;
+      slot_q     <= '0;
+      touched_q  <= '0;
+      touched_qq <= '0;
+      pick_q     <= 0;
+      pa_ptr_q   <= 0;
+      write_q    <= 1'b0;
+      bank_q     <= 0;
+      pre_q      <= 1'b0;
     end else begin
       longint nck;
 
@@ -287,8 +289,9 @@ module pwr_arb_stub
         touched_q[r] <= (cas_issue_o.valid && int'(cas_issue_o.rank) == r) ||
                         (pa_issue_o.valid && int'(pa_issue_o.rank) == r);
       end
-      slot_q <= maint_i;
-      pick_q <= $urandom_range(0, NumRanks - 1);
+      slot_q     <= maint_i;
+      touched_qq <= touched_q;
+      pick_q     <= $urandom_range(0, NumRanks - 1);
       if (pa_issue_o.valid) pa_ptr_q <= (int'(pa_issue_o.rank) + 1) % NumRanks;
       write_q <= $urandom_range(0, 1);
       bank_q  <= $urandom_range(0, NumBanks - 1);

@@ -93,6 +93,19 @@ module pwr_checker
   longint                lp_seen;
 
   maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
+  // Requests of the two cycles before, which a withdrawal may still see
+  // acknowledged through the request and issue registers
+  maint_req_t [NumRanks-1:0] ref_qq, ref_qqq, sys_qq, sys_qqq;
+
+  // Request that an acknowledge answers: the one decided, or the last one
+  function automatic maint_req_t asked(input maint_req_t last, input maint_req_t middle,
+                                       input maint_req_t oldest, input bit here,
+                                       input maint_req_t decided);
+    if (here && decided.valid && (decided == last || decided == middle || decided == oldest)) begin
+      return decided;
+    end
+    return last.valid ? last : middle.valid ? middle : oldest;
+  endfunction
   longint                 ref_since    [NumRanks];
   longint                 sys_since    [NumRanks];
   longint                 work_since   [NumRanks];
@@ -178,6 +191,10 @@ module pwr_checker
       maint_q           = '0;
       ref_q             = '0;
       sys_q             = '0;
+      ref_qq            = '0;
+      sys_qq            = '0;
+      ref_qqq           = '0;
+      sys_qqq           = '0;
       req_dfi_q         = 1'b0;
       wakeup_q          = '0;
       upd_q             = 1'b0;
@@ -383,18 +400,22 @@ module pwr_checker
                $sformatf("%s issued for the unit itself", pa_issue_i.cmd.name()));
         end
         if (ref_ack_i[r]) begin
-          rule(ref_q[r].valid, r, "refresh ack without a request");
-          if (!(maint_here[r] && maint_q[r] == ref_q[r])) begin
-            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(ref_q[r].cmd), r, $sformatf(
-                 "refresh %s acknowledged without its command", ref_q[r].cmd.name()));
+          maint_req_t req;
+          req = asked(ref_q[r], ref_qq[r], ref_qqq[r], maint_here[r], maint_q[r]);
+          rule(req.valid, r, "refresh ack without a request");
+          if (!(maint_here[r] && maint_q[r] == req)) begin
+            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(req.cmd), r, $sformatf(
+                 "refresh %s acknowledged without its command", req.cmd.name()));
             drop_count_o++;
           end
         end
         if (sys_ack_i[r]) begin
-          rule(sys_q[r].valid, r, "init or commit ack without a request");
-          if (!(maint_here[r] && maint_q[r] == sys_q[r])) begin
-            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(sys_q[r].cmd), r, $sformatf(
-                 "init or commit %s acknowledged without its command", sys_q[r].cmd.name()));
+          maint_req_t req;
+          req = asked(sys_q[r], sys_qq[r], sys_qqq[r], maint_here[r], maint_q[r]);
+          rule(req.valid, r, "init or commit ack without a request");
+          if (!(maint_here[r] && maint_q[r] == req)) begin
+            rule(prior_q[r] == CkeSelf && own_prior_q[r] && droppable(req.cmd), r, $sformatf(
+                 "init or commit %s acknowledged without its command", req.cmd.name()));
             drop_count_o++;
           end
         end
@@ -535,6 +556,10 @@ module pwr_checker
       wakeup_q   = lp_wakeup_i;
       upd_q      = upd_open_i;
       maint_q    = maint_i;
+      ref_qqq    = ref_qq;
+      sys_qqq    = sys_qq;
+      ref_qq     = ref_q;
+      sys_qq     = sys_q;
       ref_q      = ref_maint_i;
       sys_q      = sys_maint_i;
     end

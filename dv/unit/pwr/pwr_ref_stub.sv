@@ -30,6 +30,7 @@ module pwr_ref_stub
   typedef enum int {
     StubIdle,
     StubArm,
+    StubArm2,
     StubRank,
     StubTail,
     StubUpdate
@@ -50,6 +51,7 @@ module pwr_ref_stub
   bit                         scrub_pick;
   int                         scrub_left;
   int                         scrub_len;
+  maint_req_t  [NumRanks-1:0] req_q;
 
   // Requests stay up until their ack. A rank slot may run out first, and
   // then its request is withdrawn, as the refresh unit does at a slot end.
@@ -70,7 +72,7 @@ module pwr_ref_stub
       scrub_left = 0;
       scrub_len  = 0;
       seq.delete();
-      maint_o     <= '0;
+      req_q       <= '0;
       hold_o      <= '0;
       hold_next_o <= '0;
       upd_open_o  <= 1'b0;
@@ -132,8 +134,10 @@ module pwr_ref_stub
           end
         end
 
-        // The slot is announced on hold_next a cycle before its hold
-        StubArm: begin
+        // The slot is announced on hold_next two cycles before its hold
+        StubArm: state = StubArm2;
+
+        StubArm2: begin
           mask  = arm_mask;
           state = armed;
         end
@@ -192,11 +196,11 @@ module pwr_ref_stub
       endcase
 
       for (int r = 0; r < NumRanks; r++) begin
-        maint_o[r]       <= '0;
-        maint_o[r].valid <= mask[r];
-        maint_o[r].cmd   <= !mask[r] ? CmdNop : (state == StubUpdate) ? upd_cmd : seq[0];
-        hold_next_o[r]   <= (state == StubArm) && (armed == StubUpdate || r == rank);
-        scrub_o[r]       <= (state == StubRank) && (r == rank) && (scrub_left > 0);
+        req_q[r]       <= '0;
+        req_q[r].valid <= mask[r];
+        req_q[r].cmd   <= !mask[r] ? CmdNop : (state == StubUpdate) ? upd_cmd : seq[0];
+        hold_next_o[r] <= (state inside {StubArm, StubArm2}) && (armed == StubUpdate || r == rank);
+        scrub_o[r]     <= (state == StubRank) && (r == rank) && (scrub_left > 0);
         unique case (state)
           StubRank:   hold_o[r] <= (r == rank) && (hard || mask[r] || scrub_left > 0);
           StubTail:   hold_o[r] <= (r == rank) && hard;
@@ -208,6 +212,11 @@ module pwr_ref_stub
       idle_o     <= (state == StubIdle);
       upd_self_o <= (state == StubUpdate) && self_step && (upd_cmd == CmdNop);
     end
+  end
+
+  // The request goes away in the cycle of its acknowledge
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) maint_o[r] = ack_i[r] ? '0 : req_q[r];
   end
 
 endmodule

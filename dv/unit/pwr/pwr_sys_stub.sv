@@ -17,11 +17,12 @@ module pwr_sys_stub
     output logic                      busy_o
 );
 
-  logic [NumRanks-1:0] left;
-  cmd_e                cmd;
-  int                  rank;
-  bit                  asking;
-  bit                  arming;
+  logic       [NumRanks-1:0] left;
+  cmd_e                      cmd;
+  int                        rank;
+  bit                        asking;
+  int                        arming;
+  maint_req_t [NumRanks-1:0] req_q;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -29,8 +30,8 @@ module pwr_sys_stub
       cmd    = CmdNop;
       rank   = 0;
       asking = 1'b0;
-      arming = 1'b0;
-      maint_o     <= '0;
+      arming = 0;
+      req_q       <= '0;
       hold_o      <= '0;
       hold_next_o <= '0;
       busy_o      <= 1'b0;
@@ -39,29 +40,36 @@ module pwr_sys_stub
         left = mask_i;
         cmd  = cmd_i;
       end
-      // A rank is announced on hold_next a cycle before it is asked
+      // A rank is announced on hold_next two cycles before it is asked
       if (asking && ack_i[rank]) begin
         asking     = 1'b0;
         left[rank] = 1'b0;
-      end else if (arming) begin
-        arming = 1'b0;
+      end else if (arming == 1) begin
+        arming = 0;
         asking = 1'b1;
+      end else if (arming > 1) begin
+        arming--;
       end else if (!asking && left != '0) begin
         for (int r = NumRanks - 1; r >= 0; r--) begin
           if (left[r]) rank = r;
         end
-        arming = 1'b1;
+        arming = 2;
       end
 
       for (int r = 0; r < NumRanks; r++) begin
-        maint_o[r]       <= '0;
-        maint_o[r].valid <= asking && rank == r;
-        maint_o[r].cmd   <= (asking && rank == r) ? cmd : CmdNop;
-        hold_o[r]        <= asking && rank == r;
-        hold_next_o[r]   <= arming && rank == r;
+        req_q[r]       <= '0;
+        req_q[r].valid <= asking && rank == r;
+        req_q[r].cmd   <= (asking && rank == r) ? cmd : CmdNop;
+        hold_o[r]      <= asking && rank == r;
+        hold_next_o[r] <= arming > 0 && rank == r;
       end
       busy_o <= asking || left != '0 || start_i;
     end
+  end
+
+  // The request goes away in the cycle of its acknowledge
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) maint_o[r] = ack_i[r] ? '0 : req_q[r];
   end
 
 endmodule

@@ -45,6 +45,16 @@ module tb_pwr;
   logic       [NumRanks-1:0] maint_ack;
   issue_t                    cas_issue;
   issue_t                    pa_issue;
+  logic       [NumRanks-1:0] dec_ack;
+  issue_t                    dec_cas;
+  issue_t                    dec_pa;
+  issued_t                   issued;
+  maint_req_t [NumRanks-1:0] maint_seen;
+  maint_req_t [NumRanks-1:0] maint_live;
+  logic       [NumRanks-1:0] hold_seen;
+  logic       [NumRanks-1:0] low_seen;
+  logic       [NumRanks-1:0] ref_own;
+  logic       [NumRanks-1:0] ref_drop;
   logic       [NumRanks-1:0] pending;
   logic                      lp_req;
   logic       [         3:0] lp_wakeup;
@@ -63,8 +73,8 @@ module tb_pwr;
     .ready_i         (ready),
     .ref_maint_i     (ref_maint),
     .ref_hold_i      (ref_hold),
-    .ref_ack_o       (ref_ack),
-    .ref_issued_o    (ref_issued),
+    .ref_own_o       (ref_own),
+    .ref_drop_o      (ref_drop),
     .upd_open_i      (upd_open),
     .hold_next_i     (ref_hold_next | sys_hold_next),
     .scrub_i         (scrub),
@@ -73,9 +83,7 @@ module tb_pwr;
     .sys_ack_o       (sys_ack),
     .maint_o         (maint),
     .hold_o          (hold),
-    .maint_ack_i     (maint_ack),
-    .cas_issue_i     (cas_issue),
-    .pa_issue_i      (pa_issue),
+    .issued_i        (issued),
     .rank_pending_i  (pending),
     .lp_ctrl_req_o   (lp_req),
     .lp_ctrl_wakeup_o(lp_wakeup),
@@ -85,6 +93,40 @@ module tb_pwr;
     .self_o          (self_refresh),
     .xsdll_o         (xsdll)
   );
+
+  // ===========================================================================
+  // Issue register
+  // ===========================================================================
+  // The unit sees every decision and acknowledge a cycle late, from the
+  // issue register. The checks below take the decision from there too, and
+  // the request and hold that the arbiter decided it from a cycle earlier.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issued     <= '0;
+      maint_seen <= '0;
+      hold_seen  <= '0;
+      low_seen   <= '1;
+    end else begin
+      issued     <= '{cas: dec_cas, pa: dec_pa, ack: dec_ack};
+      maint_seen <= maint;
+      hold_seen  <= hold;
+      low_seen   <= low;
+    end
+  end
+
+  // A request that the arbiter holds in the cycle after its rank's
+  // maintenance decision is the stale copy that it drops
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      maint_live[r] = issued.ack[r] ? '0 : maint_seen[r];
+    end
+  end
+
+  assign maint_ack  = issued.ack;
+  assign cas_issue  = issued.cas;
+  assign pa_issue   = issued.pa;
+  assign ref_issued = issued.ack & ref_own;
+  assign ref_ack    = ref_issued | ref_drop;
 
   // ===========================================================================
   // Arbiter, refresh unit, init and commit walks
@@ -110,9 +152,9 @@ module tb_pwr;
     .hold_i     (hold),
     .work_i     (pending),
     .scrub_i    (scrub),
-    .maint_ack_o(maint_ack),
-    .cas_issue_o(cas_issue),
-    .pa_issue_o (pa_issue)
+    .maint_ack_o(dec_ack),
+    .cas_issue_o(dec_cas),
+    .pa_issue_o (dec_pa)
   );
 
   pwr_ref_stub u_ref (
@@ -204,7 +246,7 @@ module tb_pwr;
       pending <= '0;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (cas_issue.valid && cas_issue.src != SrcScrub && int'(cas_issue.rank) == r) begin
+        if (dec_cas.valid && dec_cas.src != SrcScrub && int'(dec_cas.rank) == r) begin
           if (work[r] == 0) fail($sformatf("rank %0d served without work", r));
           else work[r]--;
           served[r]++;
@@ -276,9 +318,9 @@ module tb_pwr;
     .cfg_i            (cfg),
     .cycle_i          (cycle),
     .ready_i          (ready),
-    .maint_i          (maint),
-    .hold_i           (hold),
-    .low_i            (low),
+    .maint_i          (maint_live),
+    .hold_i           (hold_seen),
+    .low_i            (low_seen),
     .ref_maint_i      (ref_maint),
     .ref_hold_i       (ref_hold),
     .ref_ack_i        (ref_ack),

@@ -68,8 +68,8 @@ module ref_arb_stub
         at = 4 * hold_start[r] + close_nck(t) - 4 + PaWait;
         if (cfg_i.pwr.pd_en[r]) at += 4 * wake_cycles(cfg_i);
       end
-      CmdRef, CmdSre: at = last_nck[r][int'(CmdPrea)] + imax(int'(t.rp), 8) + PaWait;
-      CmdZqcs:        at = last_nck[r][int'(CmdRef)] + imax(int'(t.rfc), 8) + PaWait;
+      CmdRef, CmdSre: at = last_nck[r][int'(CmdPrea)] + imax(int'(t.rp), NextGap) + PaWait;
+      CmdZqcs:        at = last_nck[r][int'(CmdRef)] + imax(int'(t.rfc), NextGap) + PaWait;
       default:        at = early + PaWait;
     endcase
     return (at < early) ? early : at;

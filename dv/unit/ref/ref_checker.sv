@@ -317,7 +317,7 @@ module ref_checker
     end
   endtask
 
-  // Scrub start in the cycle after the PREA, stop in the last cycles of the
+  // Scrub start two cycles after the PREA, stop in the last cycles of the
   // slot, and busy from the cycle after the start
   task automatic on_scrub(input longint c);
     for (int r = 0; r < NumRanks; r++) begin
@@ -325,8 +325,8 @@ module ref_checker
         if (!scrub_on(cfg_i)) fail($sformatf("scrub start on rank %0d without scrubbing", r));
         if (!scrub_expect[r])
           fail($sformatf("scrub start on soft rank %0d in a skipped slot forced while busy", r));
-        if (!slot_i[r] || prea_at[r] != c - 1 || scrub_started[r])
-          fail($sformatf("scrub start of rank %0d not in the cycle after its PREA", r));
+        if (!slot_i[r] || prea_at[r] != c - 2 || scrub_started[r])
+          fail($sformatf("scrub start of rank %0d not two cycles after its PREA", r));
         if (prea_xsdll[r]) fail($sformatf("scrub start of rank %0d while tXSDLL runs", r));
         scrub_started[r] = 1'b1;
         scrubs++;
@@ -356,7 +356,7 @@ module ref_checker
       if (scrub_started[r] && !scrub_done[r] && !scrub_hold_i[r])
         fail($sformatf("no scrub hold of rank %0d in its scrub phase", r));
       if (scrub_hold_i[r] && !hold_next_i[r] && !(slot_i[r] && scrub_expect[r]
-          && (!got_prea[r] || (scrub_started[r] && !scrub_done[r]) || prea_at[r] == c
+          && (!got_prea[r] || (scrub_started[r] && !scrub_done[r]) || prea_at[r] >= c - 1
               || scrub_busy_q[r])))
         fail($sformatf("scrub hold of rank %0d outside a scrub slot's PREA and phase", r));
     end
@@ -501,7 +501,7 @@ module ref_checker
     for (int r = 0; r < NumRanks; r++) begin
       bit acked;
       acked = decision_i.valid && decision_i.rank == r;
-      if (withdraw_at[r] == c - 1 && slot_i[r]) begin
+      if (withdraw_at[r] == c - 2 && slot_i[r]) begin
         fail($sformatf("request of rank %0d withdrawn before the last slot cycle", r));
       end
       if (maint_i[r].valid && !hold_i[r])

@@ -35,10 +35,14 @@ package ref_tb_pkg;
   // ---------------------------------------------------------------------------
   // Slot arithmetic of the specification
   // ---------------------------------------------------------------------------
-  // Time from the hold to the first legal PREA, plus three phases
+  // Time from the hold to the first legal PREA, plus three phases, and at
+  // least the two cycles from the slot start to the first decision
   function automatic int close_nck(input timing_t t);
-    return imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 4);
+    return imax(imax(imax(int'(t.ras), int'(t.rtp)), int'(t.cwl) + 4 + int'(t.wr)) + 3, 8);
   endfunction
+
+  // Shortest time between two decisions of one slot, three cycles
+  localparam int NextGap = 12;
 
   function automatic int window_cycles(input cfg_t c);
     return int'(c.timing.refi) / 32;
@@ -88,30 +92,30 @@ package ref_tb_pkg;
   // REF, tRFC and ZQCS after the last scrub line
   function automatic int tail_nck(input cfg_t c);
     int nck;
-    nck = PaWait + imax(int'(c.timing.rfc), 8);
+    nck = PaWait + imax(int'(c.timing.rfc), NextGap);
     if (c.refresh.zq_en) nck += int'(c.timing.zqcs) + PaWait;
     return nck;
   endfunction
 
   function automatic int slot_nck(input cfg_t c);
     int nck;
-    nck = close_nck(c.timing) + PaWait + imax(int'(c.timing.rp), 8) + tail_nck(c);
-    if (scrub_on(c)) nck += int'(c.refresh.scrub_count) * line_nck(c) + 16;
+    nck = close_nck(c.timing) + PaWait + imax(int'(c.timing.rp), NextGap) + tail_nck(c);
+    if (scrub_on(c)) nck += int'(c.refresh.scrub_count) * line_nck(c) + 24;
     return nck;
   endfunction
 
   // Cycles at the end of a slot in which no scrub line may start
   function automatic int stop_cycles(input cfg_t c);
     int nck;
-    nck = line_nck(c) + imax(int'(c.timing.rfc), 8);
+    nck = line_nck(c) + imax(int'(c.timing.rfc), NextGap);
     if (c.refresh.zq_en) nck += int'(c.timing.zqcs) + PaWait;
-    return ceil4(nck) + 2;
+    return ceil4(nck) + 3;
   endfunction
 
   // Power-down exit of the latency bound, in cycles
   function automatic int wake_cycles(input cfg_t c);
     int wake;
-    wake = ceil4(int'(c.timing.cke) + int'(c.timing.xp)) + 8;
+    wake = ceil4(int'(c.timing.cke) + int'(c.timing.xp)) + 11;
     if (c.pwr.lp_en) wake += int'(c.pwr.lp_wakeup_cycles);
     return wake;
   endfunction
@@ -136,7 +140,7 @@ package ref_tb_pkg;
   endfunction
 
   function automatic int exit_cycles(input cfg_t c);
-    return ceil4(PaWait + int'(c.timing.xs)) + 2;
+    return ceil4(PaWait + int'(c.timing.xs)) + 3;
   endfunction
 
 endpackage

@@ -33,6 +33,7 @@ module tb_ref;
   logic       [NumRanks-1:0] maint_ack;
   logic       [NumRanks-1:0] hold;
   logic       [NumRanks-1:0] hold_next;
+  logic       [NumRanks-1:0] hold_soon;
   logic       [NumRanks-1:0] soft_busy;
   logic       [NumRanks-1:0] self_refresh;
   logic                      lp_active;
@@ -44,6 +45,10 @@ module tb_ref;
   logic       [NumRanks-1:0] xsdll;
   logic       [NumRanks-1:0] ref_drop;
   logic       [NumRanks-1:0] ref_issued;
+  maint_req_t [NumRanks-1:0] pwr_q;
+  maint_req_t [NumRanks-1:0] arb_maint;
+  issued_t                   issued;
+  logic       [NumRanks-1:0] drop_q;
   dfi_in_t                   dfi_in;
   logic                      ctrlupd_req;
   logic                      phyupd_ack;
@@ -56,10 +61,12 @@ module tb_ref;
     .rst_ni       (rst_n),
     .cfg_i        (cfg),
     .maint_o      (maint),
-    .maint_ack_i  (maint_ack),
-    .ref_issued_i (ref_issued),
+    .issued_i     (issued),
+    .ack_own_i    (~drop_q),
+    .ack_drop_i   (issued.ack & drop_q),
     .hold_o       (hold),
     .hold_next_o  (hold_next),
+    .hold_soon_o  (hold_soon),
     .soft_busy_i  (soft_busy),
     .self_i       (self_refresh),
     .xsdll_i      (xsdll),
@@ -78,6 +85,29 @@ module tb_ref;
   );
 
   // ===========================================================================
+  // Request register of the power unit and the issue register
+  // ===========================================================================
+  // The unit's requests reach the arbiter through the power unit's register,
+  // which the acknowledge in the issue register masks. The checks read the
+  // requests on the arbiter's side.
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pwr_q  <= '0;
+      issued <= '0;
+      drop_q <= '0;
+    end else begin
+      pwr_q      <= maint;
+      issued     <= '0;
+      issued.ack <= maint_ack;
+      drop_q     <= ref_drop;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) arb_maint[r] = issued.ack[r] ? '0 : pwr_q[r];
+  end
+
+  // ===========================================================================
   // Arbiter, PHY and checker
   // ===========================================================================
   logic      [NumRanks-1:0] down;
@@ -92,7 +122,7 @@ module tb_ref;
     .clk_i      (clk),
     .rst_ni     (rst_n),
     .cfg_i      (cfg),
-    .maint_i    (maint),
+    .maint_i    (arb_maint),
     .hold_i     (hold),
     .down_i     (down),
     .update_i   (slot[NumRanks]),
@@ -124,7 +154,7 @@ module tb_ref;
     .rst_ni       (rst_n),
     .cycle_i      (cycle),
     .cfg_i        (cfg),
-    .maint_i      (maint),
+    .maint_i      (arb_maint),
     .hold_i       (hold),
     .slot_i       (slot),
     .decision_i   (decision),
