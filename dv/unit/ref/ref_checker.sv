@@ -321,6 +321,9 @@ module ref_checker
   // slot, and busy from the cycle after the start
   task automatic on_scrub(input longint c);
     for (int r = 0; r < NumRanks; r++) begin
+      // The unit sees the PREA a cycle after its decision, from the issue
+      // register, and judges tXSDLL there
+      if (prea_at[r] == c - 1 && xsdll_i[r]) prea_xsdll[r] = 1'b1;
       if (scrub_start_i[r]) begin
         if (!scrub_on(cfg_i)) fail($sformatf("scrub start on rank %0d without scrubbing", r));
         if (!scrub_expect[r])

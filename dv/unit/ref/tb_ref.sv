@@ -108,6 +108,29 @@ module tb_ref;
   end
 
   // ===========================================================================
+  // Quiet for a commit
+  // ===========================================================================
+  // A set copied in the cycle after idle_o must reach every slot length
+  // before the next slot starts, seven stages later.
+  localparam int SettleLead = 10;
+
+  logic [8:0] idle_h;
+  int         quiet_starts;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      idle_h <= '0;
+      quiet_starts = 0;
+    end else begin
+      if ((slot & ~u_check.slot_q) != '0) begin
+        if (idle_h != '0) fail("slot starts within nine cycles of a quiet cycle");
+        quiet_starts++;
+      end
+      idle_h <= {idle_h[7:0], idle};
+    end
+  end
+
+  // ===========================================================================
   // Arbiter, PHY and checker
   // ===========================================================================
   logic      [NumRanks-1:0] down;
@@ -525,6 +548,38 @@ module tb_ref;
       run_frames(2);
       xsdll_direct <= '0;
       if (u_check.scrub_skips == skips_before) fail("directed tXSDLL skipped no scrub phase");
+    end
+
+    // Commits timed to the last quiet cycle before a window. The set changes
+    // a cycle after the unit last reports itself quiet, as a commit's copy
+    // does, and the checker expects the next slot at the new length.
+    begin
+      int unsigned base_rfc;
+      int unsigned timed;
+      base_rfc = int'(cfg.timing.rfc);
+      $display("tb_ref: timed commits from cycle %0d", cycle);
+      timed = 0;
+      for (int k = 0; k < 8; k++) begin
+        cfg_t next;
+        int   waited;
+        next            = cfg;
+        next.timing.rfc = 8'(base_rfc + ((k % 2 == 0) ? 16 : 0));
+        if (slot_cycles(next, 0) >= window_cycles(next)) continue;
+        waited = 0;
+        @(negedge clk);
+        while (!(idle && u_dut.pos_q + SettleLead + 1 == u_dut.window_q) && waited < 2 * frame) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited >= 2 * frame) continue;
+        @(negedge clk);
+        cfg = next;
+        timed++;
+        run_frames(1);
+      end
+      if (timed == 0) fail("no commit timed to the last quiet cycle before a window");
+      $display("tb_ref: timed commits end in cycle %0d", cycle);
+      $display("tb_ref: %0d commits timed to the last quiet cycle before a window", timed);
     end
 
     // Drain the PHY and finish
