@@ -178,6 +178,162 @@ task automatic test_refresh_hard(string map);
 endtask
 
 // ===========================================================================
+// commit_slot_len: commits that change the slot length just before a window
+// ===========================================================================
+// ZQ_EN is set and cleared by turns with ZQ_INTERVAL 1, which lengthens and
+// shortens the refresh slot of every rank by tZQCS + W_pa. Each commit is
+// written so that, at its measured length, it would end at a swept distance
+// around the window of hard rank 0. The slot lengths follow a commit seven
+// cycles late, so the commit may end only once no slot starts within that
+// time. Every slot of rank 0 that begins after the commit must then hold the
+// rank for the new length, carry a ZQCS exactly when the new set has ZQ_EN,
+// and hand the rank back at its end. A slot that the commit overlaps holds
+// the rank for the long length whenever it carries a ZQCS. The DRAM model
+// checks tZQCS and tRFC throughout.
+task automatic commit_written_at(cfg_t cfg, longint start);
+  /*verilator no_inline_task*/
+  reg_write_t now_list[$];
+  reg_write_t new_list[$];
+  cfg_writes(active_cfg, now_list);
+  cfg_writes(cfg, new_list);
+  foreach (new_list[i]) begin
+    if (new_list[i].data != now_list[i].data) reg_write(new_list[i].addr, new_list[i].data);
+  end
+  wait_until(start);
+  commit_expect(cfg, CommitOk);
+endtask
+
+// Checks of one slot of rank 0 against a set; returns whether normal
+// traffic of the rank followed the slot within a few cycles
+function automatic bit check_slot_of(cfg_t cfg, longint w, string what);
+  int     len;
+  int     zqs;
+  longint lo;
+  longint hi;
+  len = refresh_slot_len(cfg, 0);
+  lo  = w + 4;
+  hi  = w + len + 3;
+  zqs = u_maint.count_in(0, CmdZqcs, lo, hi);
+  test_check(u_maint.count_in(0, CmdRef, lo, hi) == 1, $sformatf(
+             "%s: slot of cycles %0d to %0d holds %0d REF",
+             what,
+             lo,
+             hi,
+             u_maint.count_in(
+                 0, CmdRef, lo, hi
+             )
+             ));
+  test_check(zqs == (cfg.refresh.zq_en ? 1 : 0), $sformatf(
+             "%s: slot of cycles %0d to %0d holds %0d ZQCS with ZQ_EN %0b",
+             what,
+             lo,
+             hi,
+             zqs,
+             cfg.refresh.zq_en
+             ));
+  test_check(u_maint.normal_in(0, lo, hi) == 0, $sformatf(
+             "%s: slot of %0d cycles from cycle %0d holds normal commands:%s",
+             what,
+             len,
+             lo,
+             u_maint.commands_in(
+                 0, lo, hi
+             )
+             ));
+  return u_maint.normal_in(0, hi + 1, hi + 40) != 0;
+endfunction
+
+task automatic test_commit_slot_len();
+  /*verilator no_inline_task*/
+  cfg_t                       cfg         [2];
+  logic        [NumPorts-1:0] ports;
+  int                         len         [2];
+  longint                     lead;
+  longint                     spread;
+  longint                     first;
+  longint                     frame;
+  int unsigned                after;
+  int unsigned                overlapped;
+  int unsigned                handed_back;
+
+  cfg[0]                     = maint_cfg("h3s1", 208, 1'b0, 32);
+  cfg[0].refresh.zq_interval = 8'd1;
+  cfg[1]                     = cfg[0];
+  cfg[1].refresh.zq_en       = 1'b1;
+  start_watchdog(400000);
+  check_frame_condition(cfg[1]);
+  len[0] = refresh_slot_len(cfg[0], 0);
+  len[1] = refresh_slot_len(cfg[1], 0);
+  frame  = 8 * frame_window(cfg[0]);
+  $display("commit_slot_len: slot of rank 0 %0d cycles without ZQ_EN, %0d with it", len[0], len[1]);
+  test_check(len[1] > len[0] + 8, "ZQ_EN does not lengthen the slot");
+
+  bring_up(cfg[0]);
+  preload_all(1, 8);
+  ports = '0;
+  for (int p = 0; p < NumPorts; p++) ports[p] = cfg[0].port[p].enable && cfg[0].port[p].hard;
+  start_background(ports, 1, 8);
+  wait_until(now_cycle + 2 * frame);
+
+  // Length of a commit that changes nothing, written after the update slot
+  // of window 1, which no refresh slot follows. The frame origin is taken
+  // before the first change of the slot length, because the maintenance
+  // monitor keeps one slot layout.
+  begin
+    longint w;
+    w     = next_window(1, now_cycle + 100, spread);
+    first = w - frame_window(cfg[0]);
+    commit_written_at(cfg[0], w + update_slot_len(cfg[0]) + 8);
+    lead = longint'(commit_hi) - longint'(commit_lo);
+    $display("commit_slot_len: a commit takes %0d cycles under traffic, frame from cycle %0d",
+             lead, first);
+  end
+
+  after       = 0;
+  overlapped  = 0;
+  handed_back = 0;
+  for (int k = 0; k < 12; k++) begin
+    cfg_t   next;
+    longint w;
+    next = cfg[(k+1)%2];
+    w    = first;
+    while (w <= longint'(now_cycle) + lead + 40) w += frame;
+    commit_written_at(next, w - lead + k - 6);
+    $display("commit_slot_len: ZQ_EN %0b, window %0d (+-%0d), commit %0d to %0d",
+             next.refresh.zq_en, w, spread, commit_lo, commit_hi);
+
+    // The slot of the window, and the next two of rank 0
+    for (int f = 0; f < 3; f++) begin
+      longint ww;
+      ww = w + f * frame;
+      wait_until(ww + len[1] + 48);
+      if (ww > longint'(commit_hi)) begin
+        after++;
+        if (check_slot_of(next, ww, $sformatf("commit %0d, window %0d", k, ww))) handed_back++;
+      end else if (u_maint.count_in(0, CmdZqcs, ww + 4, ww + len[1] + 3) != 0) begin
+        overlapped++;
+        test_check(u_maint.normal_in(0, ww + 4, ww + len[1] + 3) == 0, $sformatf(
+                   "commit %0d: slot of window %0d carries a ZQCS and holds normal commands:%s",
+                   k,
+                   ww,
+                   u_maint.commands_in(
+                       0, ww + 4, ww + len[1] + 3
+                   )
+                   ));
+      end
+    end
+  end
+  $display("commit_slot_len: %0d slots after a commit checked, %0d handed the rank back at once",
+           after, handed_back);
+  $display("commit_slot_len: %0d slots with a ZQCS overlapped a commit", overlapped);
+  test_check(after >= 24, $sformatf("only %0d slots after a commit checked", after));
+  test_check(handed_back > 0, "no slot handed rank 0 back to its traffic at its end");
+
+  stop_background();
+  check_max_latency();
+endtask
+
+// ===========================================================================
 // refresh_random: hard_random with refresh and the update slot on
 // ===========================================================================
 task automatic test_refresh_random();

@@ -28,6 +28,7 @@ initial begin
     "rd_sync_loss":      test_rd_sync_loss();
     "commit_traffic":    test_commit_traffic();
     "commit_refused":    test_commit_refused();
+    "commit_slot_len":   test_commit_slot_len();
     "reset_core":        test_reset_core();
     "reset_apb":         test_reset_apb();
     "random_timing":     test_random_timing();
