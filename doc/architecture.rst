@@ -296,15 +296,19 @@ The sources are chained as the table below gives.
        own PDE, PDX, SRE, SRX and self-refresh PREA and REF last. A rank in
        power-down gets a PDX before any request it passes, and an exit asked
        by vd_ref for a low state it entered goes ahead of the system request.
-       The holds of all sources are ORed.
+       The request is registered per rank and masked by the acknowledge in
+       the issue register. The holds of all sources are ORed.
 
 vd_ref counts the frame position and registers the slot lengths from the
-active configuration in seven stages, so no long sum sits in one cycle. The
-lengths follow the active configuration up to seven cycles late (section
+active configuration in seven stages, so no long sum sits in one cycle. It
+reports itself quiet to the commit only while no slot is open and no window
+begins within ten cycles, so every slot starts with settled lengths (section
 14.1 of the interface specification).
 vd_ref_slot runs one refresh slot at a time and vd_ref_upd the update slot,
-and the two never overlap. Each withdraws its request for the last cycle of
-a slot, because the arbiter decides from the request of the previous cycle.
+and the two never overlap. Each withdraws its request for the last two
+cycles of a slot, because the request reaches the arbiter through the
+register of vd_pwr and its acknowledge returns from the issue register, and
+every acknowledge must fall inside the slot.
 vd_ref_upd counts a drain time before its first grant and after every
 acknowledged command, and registers the PHY's update and PHY master inputs.
 

@@ -2221,6 +2221,17 @@ these units, none of its normal commands is decided. Refresh, the update slot
 and power management run only once STATUS.INIT_DONE is set. The constants of
 this section take the DDR4-3200 values of section 14.8.
 
+The maintenance request of each rank reaches the arbiter from a register of
+the power unit, and its acknowledge returns from the issue register a cycle
+after the decision. Each unit shows its next request in the cycle of that
+acknowledge, and the register masks the acknowledged one, so a request is
+never offered twice. A command decided in cycle c is acknowledged in cycle
+c + 1, the next request of its rank reaches the arbiter in cycle c + 2, and
+the next maintenance command of the rank is decided in cycle c + 3 at the
+earliest. Announced holds (hold_next) cover the two cycles before a hold, so
+that no entry or commit request in the register is decided in the first
+cycle of a hold.
+
 14.1 Refresh frame
 ------------------
 
@@ -2249,9 +2260,12 @@ W changes the length of the current and later windows without restarting
 the frame. Every slot begins in the cycle after its window begins, lasts at
 most W cycles and ends before the next slot begins. The frame and its slots
 have no port of their own, and sections 14.2 and 14.3 give what is seen of
-them at the DFI. Slot lengths follow the
-active configuration up to seven cycles late, so a slot that begins within
-seven cycles of a commit may have the length of the old configuration.
+them at the DFI. Slot lengths follow the active configuration seven cycles
+late. A commit therefore copies its configuration only while no slot is open
+and no window begins within the next ten cycles, and a commit that changes a
+nonzero W holds the next window start until seven cycles after the copy.
+Every slot has the length of the configuration that is active when it
+begins.
 
 14.2 Refresh slots
 ------------------
@@ -2288,7 +2302,7 @@ per rank below.
      - Behaviour
    * - scrub_start[r]
      - refresh unit
-     - One-cycle pulse in the cycle after the slot's PREA is decided
+     - One-cycle pulse two cycles after the slot's PREA is decided
    * - scrub_busy[r]
      - scrubber
      - High from the cycle after scrub_start[r] until the cycle after the
@@ -2302,9 +2316,9 @@ per rank below.
 The REF request follows in the cycle after scrub_busy[r] is first seen low
 after the start. A rank in its own self-refresh when its PREA is completed
 has no scrub phase. Neither has a rank whose tXSDLL after its last SRX still
-runs when the PREA is decided, because T_line does not include a read held
-for tXSDLL. The controller counts ceil(tXSDLL / 4) + 1 cycles from the
-decision of every SRX of the rank for this purpose.
+runs in the cycle after the PREA is decided, because T_line does not include
+a read held for tXSDLL. The controller counts ceil(tXSDLL / 4) + 1 cycles
+from the cycle after the decision of every SRX of the rank for this purpose.
 
 From scrub_start[r] until scrub_busy[r] falls, only the scrubber's commands
 are decided on the rank. The rank stays held and its refresh request shows
@@ -2327,21 +2341,24 @@ command on the DFI in cycles w + 4 to w + T_slot(r) + 3. The length is
 
 ::
 
-   T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 4)           nCK
-   N_slot    = T_close + 2 W_pa + max(tRP, 8) + max(tRFC, 8)
+   T_close   = max(max(tRAS, tRTP, CWL + 4 + tWR) + 3, 8)           nCK
+   N_slot    = T_close + 2 W_pa + max(tRP, 12) + max(tRFC, 12)
                + ZQ_EN (tZQCS + W_pa)
-               + SCRUB_EN (SCRUB_COUNT T_line + 16)                  nCK
-   T_wake    = ceil((tCKE + tXP) / 4) + 8
+               + SCRUB_EN (SCRUB_COUNT T_line + 24)                  nCK
+   T_wake    = ceil((tCKE + tXP) / 4) + 11
                + LP_EN LP_WAKEUP_CYCLES                              cycles
    T_slot(r) = min(ceil(N_slot / 4) + PD_EN[r] T_wake, W)            cycles
-   S_stop    = ceil((T_line + max(tRFC, 8)
-                     + ZQ_EN (tZQCS + W_pa)) / 4) + 2                cycles
+   S_stop    = ceil((T_line + max(tRFC, 12)
+                     + ZQ_EN (tZQCS + W_pa)) / 4) + 3                cycles
    D_abort   = floor((max(tRCD, 8) + (R - 1) T_turn + Q_rd) / 4)    cycles
 
 with W_pa = 17 nCK, its value for four ranks (section 12.3), and T_line the
 time of one scrub line of section 15.2 with R = 4. SCRUB_EN counts as 0 in
 BUILD=min, and as 0 when SCRUB_COUNT is 0. T_close covers the last command
-before the slot, and T_wake a rank that must leave power-down first. The 16
+before the slot and the two cycles from the slot's first cycle to its first
+decision. T_wake covers a rank that must leave power-down first, with the
+request and acknowledge pipeline of the PDX. The lower limits of 12 nCK on
+tRP and tRFC are the three cycles between two decisions of a slot. The 24
 nCK of the scrub term cover the request pipeline from the PREA to the first
 ACT and from the last PRE to the REF. A line whose ACT is decided in the first
 cycle of scrub_stop still has its PRE, the REF, tRFC and the ZQCS inside the
@@ -2349,11 +2366,10 @@ slot, so every programmed line starts even when the PREA waits the whole
 T_close. A read that is held longer than T_line allows is dropped at the
 abort point, D_abort cycles after scrub_stop[r] rises (section 15.1). A read
 decided by then still has its data, rewrite, PRE, REF, tRFC and ZQCS inside
-the slot. D_abort follows the active configuration up to five cycles late,
-within the seven cycles of the slot lengths. A commit for which
-ceil(N_slot / 4) + PD_EN[r] T_wake exceeds W for some rank is refused with
-ScrubFit (section 8.4), so the cut to W applies only in the seven cycles
-after a commit.
+the slot. D_abort follows the active configuration five cycles late, so it
+has settled with the slot lengths before a slot begins (section 14.1). A
+commit for which ceil(N_slot / 4) + PD_EN[r] T_wake exceeds W for some rank
+is refused with ScrubFit (section 8.4), so no slot is cut to W.
 
 The slot of a soft rank has the same length and the same scrub phase, but it
 holds the rank only from its first cycle until its last command is decided.
@@ -2409,8 +2425,8 @@ serves the requests below, in this order.
        high for 9 cycles.
 
 A PHY master request that asks for self-refresh is never taken in BUILD=min.
-When its PREA and SRE commands are not all decided by the time 2 cycles of the
-slot remain (X_upd + 2 in self-refresh), the request is not acknowledged in
+When its PREA and SRE commands are not all decided by the time 3 cycles of the
+slot remain (X_upd + 3 in self-refresh), the request is not acknowledged in
 this slot. After a PHY master every row is closed. The timing rules below hold
 at the DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req
 called grants.
@@ -2442,7 +2458,7 @@ called grants.
   first normal command is on the DFI no earlier than 5 cycles after
   dfi_ctrlupd_req falls.
 - In self-refresh, dfi_phymstr_ack is low from cycle w + U - X_upd on,
-  with X_upd = ceil((W_pa + tXS) / 4) + 2, so that tXS after every SRX ends
+  with X_upd = ceil((W_pa + tXS) / 4) + 3, so that tXS after every SRX ends
   inside the slot.
 
 A grant is withdrawn at the end of the slot even if the PHY has not
@@ -2475,8 +2491,9 @@ is decided (section 14.2), so a soft rank can enter power-down while the
 slot's REF is still being completed. The rules below apply at the DFI, for a
 REF of rank r in cycle f.
 
-- A PDE of rank r is no earlier than cycle f + 2, because a maintenance
-  request waits a cycle after any command of its rank (section 11.5). This
+- A PDE of rank r is no earlier than cycle f + 3, because the next
+  maintenance command of a rank is decided three cycles after the previous
+  one at the earliest (section 14). This
   meets tREFPDEN (2 nCK at DDR4-3200), which the timing set does not hold.
   The PDE does not wait for tRFC to end, so with PD_IDLE already elapsed it
   falls inside tRFC. It is never within tZQCS after a ZQCS, tXS after an SRX
@@ -2633,14 +2650,14 @@ this section are as follows.
      - 55 nCK
      - Refresh slot
    * - T_wake
-     - 13 cycles
+     - 16 cycles
      - Refresh slot of a rank with PD_EN set, LP_EN clear
    * - T_line
      - 612 nCK
      - One scrub line (section 15.2)
    * - S_stop
-     - 332 cycles
-     - Scrub stop with ZQ_EN set (295 with ZQ_EN clear)
+     - 333 cycles
+     - Scrub stop with ZQ_EN set (296 with ZQ_EN clear)
    * - D_abort
      - 58 cycles
      - Scrub read abort after the stop point
@@ -2648,14 +2665,14 @@ this section are as follows.
      - 14 cycles
      - Update slot drain
    * - X_upd
-     - 151 cycles
+     - 152 cycles
      - Self-refresh exit in the update slot
    * - D_lp
      - 17 cycles
      - DFI low-power entry
 
 Section 12.6 gives T_slot(r) for DDR4-3200 without scrub lines. One scrub
-line makes it 361 cycles with ZQ_EN set and 325 with ZQ_EN clear (PD_EN
+line makes it 363 cycles with ZQ_EN set and 327 with ZQ_EN clear (PD_EN
 clear), and two lines exceed W, which a commit refuses.
 
 14.9 Limitations

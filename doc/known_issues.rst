@@ -105,11 +105,6 @@ failing test shows.
        (depth 11) check it over two and one steps. ``make formal-deep``
        checks depths 24 and 18, and ``make formal-induction`` (17 to 31
        minutes) is outside CI.
-   * - Slot length after a commit
-     - The slot-length terms take seven register stages. A refresh slot that
-       starts within seven cycles of a commit uses the old slot length, and
-       the scrub abort delay follows a commit up to five cycles late
-       (sections 14.1 and 14.2 of the specification).
    * - BUILD=min intake with partial writes
      - With three or more soft ports, each line taken while a waiting partial
        write is kept out by full RMW entries can let up to N - 2 more lines
