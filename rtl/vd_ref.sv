@@ -239,7 +239,7 @@ module vd_ref
   assign frame_on = (window_q != '0);
   assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1)) && (settle_q == '0);
   assign win_d    = tick ? win_q + 3'd1 : win_q;
-  assign near     = frame_on && (pos_q + SettleLead >= window_q);
+  assign near     = frame_on && ({1'b0, pos_q} + {1'b0, SettleLead} >= {1'b0, window_q});
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -248,7 +248,12 @@ module vd_ref
       start_q  <= 1'b0;
       settle_q <= '0;
     end else begin
-      pos_q   <= tick || !frame_on ? '0 : pos_q + cyc_t'(1);
+      // A held window start keeps its position until it is taken
+      if (tick || !frame_on) begin
+        pos_q <= '0;
+      end else if (pos_q < window_q - cyc_t'(1)) begin
+        pos_q <= pos_q + cyc_t'(1);
+      end
       win_q   <= win_d;
       start_q <= tick;
       if (frame_on && window_d != window_q) begin
