@@ -191,9 +191,12 @@ package vd_timing_pkg;
     return mask;
   endfunction
 
-  // Phase at is reached by the thermometer
+  // Phase at is reached by the thermometer. PhaseMax takes the set bit
+  // placed above it, so the index never passes the end of the vector.
   function automatic logic phase_reached(input phase_reach_t reach, input phase_num_t at);
-    return (at == phase_num_t'(PhaseMax)) || reach[at];
+    logic [PhaseMax:0] full;
+    full = {1'b1, reach};
+    return full[at];
   endfunction
 
   // Lowest set phase as one-hot
