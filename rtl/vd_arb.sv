@@ -879,6 +879,9 @@ module vd_arb
              clk_i, rst_ni)
   `VD_ASSERT(a_rd_block, !(cas_issue.valid && cas_issue.cmd == CmdRd && rd_block_i), clk_i, rst_ni)
   `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_o, clk_i, rst_ni)
+  // The slot still holds a request in the cycle after its acknowledge, and
+  // only the wait after a command of the rank keeps it from a second one
+  `VD_ASSERT(a_maint_ack_once, (maint_ack_o & issued_o[CopyPwr].ack) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_hard_cas_rank, !cas_issue.valid || cas_rank_ok, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_cas_known, cas_issue_o.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_pa_known, pa_issue_o.valid, clk_i, rst_ni)
