@@ -27,18 +27,19 @@ module arb_l2_ref
   // ===========================================================================
   // Command history, nCK of decision time
   // ===========================================================================
-  longint act_at   [NumRanks] [     NumBanks];
-  longint pa_cycle [NumRanks] [     NumBanks];
-  longint cas_bg_at[NumRanks] [NumBankGroups];
-  longint wr_end_bg[NumRanks] [NumBankGroups];
-  longint cas_at   [NumRanks];
-  longint rd_at    [NumRanks];
-  longint wr_end   [NumRanks];
-  longint ref_at   [NumRanks];
-  longint pdx_at   [NumRanks];
-  longint srx_at   [NumRanks];
-  longint mrs_at   [NumRanks];
-  longint zq_at    [NumRanks];
+  longint act_at     [NumRanks] [     NumBanks];
+  longint pa_cycle   [NumRanks] [     NumBanks];
+  longint maint_cycle[NumRanks];
+  longint cas_bg_at  [NumRanks] [NumBankGroups];
+  longint wr_end_bg  [NumRanks] [NumBankGroups];
+  longint cas_at     [NumRanks];
+  longint rd_at      [NumRanks];
+  longint wr_end     [NumRanks];
+  longint ref_at     [NumRanks];
+  longint pdx_at     [NumRanks];
+  longint srx_at     [NumRanks];
+  longint mrs_at     [NumRanks];
+  longint zq_at      [NumRanks];
   longint bus_end;
   int     bus_rank;
 
@@ -93,14 +94,15 @@ module arb_l2_ref
         cas_bg_at[r][g] = Never;
         wr_end_bg[r][g] = Never;
       end
-      cas_at[r] = Never;
-      rd_at[r]  = Never;
-      wr_end[r] = Never;
-      ref_at[r] = Never;
-      pdx_at[r] = Never;
-      srx_at[r] = Never;
-      mrs_at[r] = Never;
-      zq_at[r]  = Never;
+      cas_at[r]      = Never;
+      maint_cycle[r] = Never;
+      rd_at[r]       = Never;
+      wr_end[r]      = Never;
+      ref_at[r]      = Never;
+      pdx_at[r]      = Never;
+      srx_at[r]      = Never;
+      mrs_at[r]      = Never;
+      zq_at[r]       = Never;
     end
     bus_end  = Never;
     bus_rank = -1;
@@ -225,31 +227,46 @@ module arb_l2_ref
 
   // Candidate k (0 head, 1 second) of a rank in this cycle. A soft rank, or
   // a rank taking the scrubber's candidates, takes the two offered in the
-  // previous cycle. One that issued in that cycle, or whose bank took a PRE
-  // or ACT in it, stands down.
+  // previous cycle, a hard rank the two oldest of its queue. One that issued
+  // in the previous cycle stands down, and so does one whose bank took a PRE
+  // or ACT, or whose rank took a maintenance command, in either of the two
+  // previous cycles.
   function automatic bit candidate(int r, int k, output cand_t c, output int port);
     int n;
     port = -1;
     c    = '0;
-    if (soft_rank_i[r] || scrub_q[r]) begin
-      n = 0;
-      for (int slot = 0; slot < 2; slot++) begin
-        cand_t offer = soft_offer[r][slot];
+    if (touched_rank(r)) return 1'b0;
+    n = 0;
+    for (int slot = 0; slot < 2; slot++) begin
+      cand_t offer;
+      int    from;
+      if (soft_rank_i[r] || scrub_q[r]) begin
+        offer = soft_offer[r][slot];
+        from  = -1;
         if (!offer.valid) continue;
         if (soft_issued_at[r] == cycle - 1 && same_cas(offer, soft_issued[r])) continue;
-        if (pa_cycle[r][{offer.bg, offer.ba}] == cycle - 1) continue;
-        if (n == k) begin
-          c = offer;
-          return 1'b1;
-        end
-        n++;
+      end else begin
+        from = queued(r, slot);
+        if (from < 0) continue;
+        offer = head[from].cmd;
       end
-      return 1'b0;
+      if (touched_bank(r, {offer.bg, offer.ba})) continue;
+      if (n == k) begin
+        c    = offer;
+        port = from;
+        return 1'b1;
+      end
+      n++;
     end
-    port = queued(r, k);
-    if (port < 0) return 1'b0;
-    c = head[port].cmd;
-    return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit touched_rank(int r);
+    return maint_cycle[r] inside {cycle - 1, cycle - 2};
+  endfunction
+
+  function automatic bit touched_bank(int r, int b);
+    return pa_cycle[r][b] inside {cycle - 1, cycle - 2};
   endfunction
 
   function automatic bit same_cas(cand_t a, cand_t b);
@@ -392,6 +409,7 @@ module arb_l2_ref
     int     r = c.rank;
     if (c.cmd inside {CmdAct, CmdPre}) pa_cycle[r][{c.bg, c.ba}] = cycle;
     if (c.cmd == CmdPrea) for (int b = 0; b < NumBanks; b++) pa_cycle[r][b] = cycle;
+    if (c.src == SrcMaint) maint_cycle[r] = cycle;
     unique case (c.cmd)
       CmdAct:           act_at[r][{c.bg, c.ba}] = nck;
       CmdRef:           ref_at[r] = nck;

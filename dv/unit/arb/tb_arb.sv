@@ -26,17 +26,18 @@ module tb_arb;
 
   always #1.25 clk = ~clk;
 
-  cfg_t                           cfg;
-  cand_t      [NumPorts-1:0]      hard;
-  cand_t      [NumRanks-1:0][1:0] soft_cas;
-  cand_t      [NumRanks-1:0][1:0] soft_pa;
-  maint_req_t [NumRanks-1:0]      maint;
-  logic       [NumRanks-1:0]      hold;
-  logic       [NumRanks-1:0]      scrub;
-  logic       [NumRanks-1:0]      maint_ack;
-  logic                           rd_block;
-  issue_t                         cas_issue;
-  issue_t                         pa_issue;
+  cfg_t                                 cfg;
+  cand_t      [      NumPorts-1:0]      hard;
+  cand_t      [      NumRanks-1:0][1:0] soft_cas;
+  cand_t      [      NumRanks-1:0][1:0] soft_pa;
+  maint_req_t [      NumRanks-1:0]      maint;
+  logic       [      NumRanks-1:0]      hold;
+  logic       [      NumRanks-1:0]      scrub;
+  logic       [      NumRanks-1:0]      maint_ack;
+  logic                                 rd_block;
+  issue_t                               cas_issue;
+  issue_t                               pa_issue;
+  issued_t    [NumIssueCopies-1:0]      issued;
 
   vd_arb u_dut (
     .clk_i      (clk),
@@ -53,7 +54,7 @@ module tb_arb;
     .cas_issue_o(cas_issue),
     .pa_issue_o (pa_issue),
     .cas_count_o(),
-    .issued_o   ()
+    .issued_o   (issued)
   );
 
 
@@ -152,6 +153,7 @@ module tb_arb;
   longint next_req_at[NumPorts];  // first cycle the next head may show
   bit req_busy[NumPorts];
   int open_row[NumRanks][NumBanks];
+  int soft_row[NumBanks];  // rows of the soft rank as its model sees them
   bit next_wr[NumPorts];
   int bank_step[NumPorts];
   int requests[NumPorts];
@@ -297,8 +299,10 @@ module tb_arb;
   // ===========================================================================
   // A small pool served oldest first. It offers the two oldest row hits as
   // CAS candidates and the PRE or ACT of the two oldest misses on distinct
-  // banks, so a hit and an older miss of one bank can show together. Like
-  // vd_soft, it drops an issued command from its next offer.
+  // banks, so a hit and an older miss of one bank can show together. It drops
+  // an issued CAS from its next offer, but learns of PRE, ACT and PREA only
+  // from the issue register, a cycle later. Its offers then show a bank
+  // state as old as the two-cycle drop rule allows.
   typedef struct {
     int bank;
     int row;
@@ -370,6 +374,15 @@ module tb_arb;
     if (pa_issue.valid && pa_issue.cmd == CmdPrea && pa_issue.rank == SoftRank) begin
       for (int b = 0; b < NumBanks; b++) open_row[SoftRank][b] = -1;
     end
+    if (issued[CopySoft].pa.valid && issued[CopySoft].pa.src == soft_src) begin
+      soft_row[{
+        issued[CopySoft].pa.bg, issued[CopySoft].pa.ba
+      }] = (issued[CopySoft].pa.cmd == CmdAct) ? int'(issued[CopySoft].pa.row) : -1;
+    end
+    if (issued[CopySoft].pa.valid && issued[CopySoft].pa.cmd == CmdPrea &&
+        issued[CopySoft].pa.rank == SoftRank) begin
+      for (int b = 0; b < NumBanks; b++) soft_row[b] = -1;
+    end
 
     // New requests to eight banks and four rows, for frequent conflicts
     if (cycle < window_to && soft_pool.size() < SoftPool && $urandom_range(99) < 40) begin
@@ -390,12 +403,12 @@ module tb_arb;
     foreach (bank_seen[b]) bank_seen[b] = 1'b0;
     foreach (soft_pool[i]) begin
       soft_req_t q = soft_pool[i];
-      if (open_row[SoftRank][q.bank] == q.row) begin
+      if (soft_row[q.bank] == q.row) begin
         if (n_cas < 2) cas_offer[n_cas++] = soft_cmd(q.wr ? CmdWr : CmdRd, q);
       end else if (!bank_seen[q.bank]) begin
         bank_seen[q.bank] = 1'b1;
         if (n_pa < 2) begin
-          pa_offer[n_pa++] = soft_cmd((open_row[SoftRank][q.bank] >= 0) ? CmdPre : CmdAct, q);
+          pa_offer[n_pa++] = soft_cmd((soft_row[q.bank] >= 0) ? CmdPre : CmdAct, q);
         end
       end
     end
@@ -647,7 +660,20 @@ module tb_arb;
   // ===========================================================================
   // Maintenance: power-down exit at start, then held sequences on one rank
   // ===========================================================================
-  // Sequences: PREA REF, PREA ZQCS, PREA MRS, PDE PDX, PREA SRE SRX
+  // Sequences: PREA REF, PREA ZQCS, PREA MRS, PDE PDX, PREA SRE SRX. As in
+  // the power unit, the request comes from a register loaded from the next
+  // state. The state takes each acknowledge from the issue register, and the
+  // request is withdrawn while its acknowledge is held there.
+  maint_req_t [NumRanks-1:0] maint_req_q;
+  longint                    ack_at      [NumRanks];
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      maint[r]       = maint_req_q[r];
+      maint[r].valid = maint_req_q[r].valid && !issued[CopyPwr].ack[r];
+    end
+  end
+
   task automatic update_maint();
     // Read blocks after a loss of read synchronisation, in the same phases
     if (cas_issue.valid && cas_issue.cmd == CmdRd && rd_block)
@@ -659,8 +685,20 @@ module tb_arb;
     end
     rd_block <= (rd_block_left > 0);
 
+    // The next request of a rank reaches its slot three cycles after the
+    // acknowledge at the earliest, so any earlier one repeats it
     for (int r = 0; r < NumRanks; r++) begin
       if (maint_ack[r]) begin
+        if (cycle - ack_at[r] < 3) begin
+          fail($sformatf(
+               "maintenance request of rank %0d acknowledged again %0d cycles later",
+               r,
+               cycle - ack_at[r]
+               ));
+        end
+        ack_at[r] = cycle;
+      end
+      if (issued[CopyPwr].ack[r]) begin
         maint_state[r]++;
         maint_next[r] = cycle + 1 + $urandom_range(3);
       end
@@ -699,8 +737,8 @@ module tb_arb;
           end
         end
       end
-      maint[r] <= m;
-      hold[r]  <= (maint_state[r] >= 2) || (ph.soft_on && scrub_mode && r == SoftRank);
+      maint_req_q[r] <= m;
+      hold[r]        <= (maint_state[r] >= 2) || (ph.soft_on && scrub_mode && r == SoftRank);
     end
   endtask
 
@@ -840,7 +878,6 @@ module tb_arb;
     rst_n   = 1'b0;
     running = 1'b0;
     hard    = '0;
-    maint   = '0;
     hold    = '0;
     cycle   = 0;
     for (int i = 0; i < NumPorts; i++) begin
@@ -858,9 +895,12 @@ module tb_arb;
       issued_at[i] = Never;
       own_act_at[i] = Never;
     end
+    for (int b = 0; b < NumBanks; b++) soft_row[b] = -1;
     for (int r = 0; r < NumRanks; r++) begin
       for (int b = 0; b < NumBanks; b++) open_row[r][b] = -1;
       maint_state[r] = 0;
+      maint_req_q[r] = '0;
+      ack_at[r]      = Never;
       maint_next[r]  = 0;
       maint_kind[r]  = $urandom_range(4);
     end
