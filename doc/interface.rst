@@ -1352,10 +1352,13 @@ in nCK from that command, as follows.
 The soft scheduler and the patrol scrubber offer two CAS and two PRE/ACT
 candidates per rank in each cycle, and the arbiter decides from the pair
 offered in the previous cycle. A candidate is dropped when it issued in the
-previous cycle, when its bank took a PRE or ACT in the previous cycle, or
-when its rank took a maintenance command then. The second candidate then
-stands in for a dropped first one. The same drop rules apply to the two
-entries at the head of a hard rank's CAS queue.
+previous cycle, when its bank took a PRE or ACT in either of the two previous
+cycles, or when its rank took a maintenance command in either of them. The
+sources learn of a decision a cycle after it is made, so a candidate built in
+that cycle can still show the bank or rank state from before a PRE, ACT or
+maintenance command. A CAS to another bank of the same rank is never dropped.
+The second candidate then stands in for a dropped first one. The same drop
+rules apply to the two entries at the head of a hard rank's CAS queue.
 
 11.3 Level 3
 ------------
@@ -1448,7 +1451,10 @@ that the cycle's CAS has not taken, and it is not to the bank of that CAS. A
 maintenance command of a rank (refresh, update slot, power management, init
 player, commit PREA, skip-init) takes the place of the rank's candidate. It is
 eligible only when no command of its rank was decided in the previous cycle and
-no CAS of its rank is decided in this cycle. Level 2 chooses the first eligible
+no CAS of its rank is decided in this cycle. The request comes from a register
+and is withdrawn while its acknowledge is held in the issue register, so the
+request that the arbiter still holds in the cycle after its acknowledge is
+kept back by the first condition and is never acknowledged twice. Level 2 chooses the first eligible
 rank from its pointer, and the pointer moves to the rank after the one served.
 
 11.6 Level 1
