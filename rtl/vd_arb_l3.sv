@@ -104,31 +104,56 @@ module vd_arb_l3
   // ===========================================================================
   // CAS order is plain FCFS. The PRE/ACT scan passes the oldest entries that
   // are legal in the next cycle, ahead of the previous decision.
+  //
+  // Entries that stay are older than every new one, and new ones are ordered
+  // by index. An entry that stays is therefore ranked among the others that
+  // stay, from registers alone, and a new one by the count of those that stay
+  // and of new ones with a lower index. The evaluation of the heads reaches
+  // only the second count.
+  function automatic logic [1:0] at_least(input logic [Requestors-1:0] vec);
+    logic one, two;
+    one = 1'b0;
+    two = 1'b0;
+    for (int j = 0; j < Requestors; j++) begin
+      if (vec[j]) begin
+        two = two || one;
+        one = 1'b1;
+      end
+    end
+    return {two, one};
+  endfunction
+
   always_comb begin
     cas_pick_o = '0;
     pa_pick_o  = '0;
     for (int p = 0; p < Requestors; p++) begin
-      logic cas_one, cas_two, pa_one, pa_two;
-      cas_one = 1'b0;
-      cas_two = 1'b0;
-      pa_one  = 1'b0;
-      pa_two  = 1'b0;
+      logic [Requestors-1:0] same, cas_before, pa_before, cas_lower, pa_lower;
+      logic [1:0] cas_stays, pa_stays, cas_news, pa_news, cas_ahead, pa_ahead;
+
       for (int j = 0; j < Requestors; j++) begin
-        if (j != p && rank_of[j] == rank_of[p]) begin
-          if (cas_member[j] && cas_older[j][p]) begin
-            cas_two = cas_two || cas_one;
-            cas_one = 1'b1;
-          end
-          if (pa_member[j] && pa_legal[j] && pa_older[j][p]) begin
-            pa_two = pa_two || pa_one;
-            pa_one = 1'b1;
-          end
-        end
+        same[j]       = (j != p) && (rank_of[j] == rank_of[p]);
+        cas_before[j] = same[j] && cas_stay[j] && (cas_new[p] || cas_older_q[j][p]);
+        pa_before[j]  = same[j] && pa_stay[j] && pa_legal[j] && (pa_new[p] || pa_older_q[j][p]);
+        cas_lower[j]  = same[j] && (j < p) && cas_new[j];
+        pa_lower[j]   = same[j] && (j < p) && pa_new[j] && pa_legal[j];
       end
-      cas_pick_o[rank_of[p]][0][p] = cas_member[p] && !cas_one;
-      cas_pick_o[rank_of[p]][1][p] = cas_member[p] && cas_one && !cas_two;
-      pa_pick_o[rank_of[p]][0][p]  = pa_member[p] && pa_legal[p] && !pa_one;
-      pa_pick_o[rank_of[p]][1][p]  = pa_member[p] && pa_legal[p] && pa_one && !pa_two;
+      cas_stays = at_least(cas_before);
+      pa_stays = at_least(pa_before);
+      cas_news = cas_new[p] ? at_least(cas_lower) : 2'b00;
+      pa_news = pa_new[p] ? at_least(pa_lower) : 2'b00;
+
+      // Entries ahead of p: at least one, at least two
+      cas_ahead = {
+        cas_stays[1] || cas_news[1] || (cas_stays[0] && cas_news[0]), cas_stays[0] || cas_news[0]
+      };
+      pa_ahead = {
+        pa_stays[1] || pa_news[1] || (pa_stays[0] && pa_news[0]), pa_stays[0] || pa_news[0]
+      };
+
+      cas_pick_o[rank_of[p]][0][p] = cas_member[p] && !cas_ahead[0];
+      cas_pick_o[rank_of[p]][1][p] = cas_member[p] && cas_ahead[0] && !cas_ahead[1];
+      pa_pick_o[rank_of[p]][0][p] = pa_member[p] && pa_legal[p] && !pa_ahead[0];
+      pa_pick_o[rank_of[p]][1][p] = pa_member[p] && pa_legal[p] && pa_ahead[0] && !pa_ahead[1];
     end
   end
 
