@@ -134,6 +134,20 @@ module vd_arb_wait_inv
   `VD_INV(p_inv_limits, since_q < 1 || limits_held)
   `VD_INV(p_inv_loads, since_q < 2 || loads_held)
 
+  // Rank of each hard requestor, decoded from the configuration
+  logic rank_sel_held;
+
+  always_comb begin
+    rank_sel_held = 1'b1;
+    for (int p = 0; p < Requestors; p++) begin
+      if (u_arb.u_timing.rank_sel_q[p] != (Ranks'(1) << vd_arb_formal.cfg.port[p].rank)) begin
+        rank_sel_held = 1'b0;
+      end
+    end
+  end
+
+  `VD_INV(p_inv_rank_sel, since_q < 1 || rank_sel_held)
+
   // ===========================================================================
   // Heads and bank state of the harness
   // ===========================================================================

@@ -233,6 +233,11 @@ module vd_arb
   logic       [           1:0]      follow_ok;
   rank_idx_t                        last_rank;
   logic       [     Ranks-1:0][1:0] cas_ready;
+  rank_t      [Requestors-1:0]      rank_of;
+
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) rank_of[p] = cfg_i.port[p].rank;
+  end
 
   vd_timing #(
     .Ranks       (Ranks),
@@ -243,6 +248,7 @@ module vd_arb
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .timing_i       (cfg_i.timing),
+    .rank_of_i      (rank_of),
     .hard_i         (hard_i),
     .soft_cas_i     (soft_cas_i),
     .soft_pa_i      (soft_pa_i),
@@ -320,6 +326,16 @@ module vd_arb
   // A CAS held by tXSDLL, tXS, tRFC, tXP, tMOD, tZQCS or CKE low is not offered
   // to level 2. Its rank would otherwise keep the turn far longer than any
   // CAS-to-CAS wait, while one other rank that can follow takes every CAS.
+  // Each hard head's readiness is looked up before the queues pick, so the
+  // pick selects it like any other field of the head.
+  logic [Requestors-1:0] hard_ready;
+
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) begin
+      hard_ready[p] = cas_ready[rank_idx_t'(cfg_i.port[p].rank)][hard_i[p].cmd==CmdWr];
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       logic ready[2];
@@ -328,28 +344,28 @@ module vd_arb
         if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
           cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
           pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_i, hard_eval);
+          ready[k]         = (cas_pick[r][k] & ~hard_ready) == '0;
         end else begin
-          cas_slot_d[r][k]       = '0;
+          cas_slot_d[r][k] = '0;
           cas_slot_d[r][k].valid = soft_cas_i[r][k].valid && is_cas(soft_cas_i[r][k].cmd);
-          cas_slot_d[r][k].src   = scrub_i[r] ? SrcScrub : SrcSoft;
-          cas_slot_d[r][k].cmd   = soft_cas_i[r][k].cmd;
-          cas_slot_d[r][k].bg    = soft_cas_i[r][k].bg;
-          cas_slot_d[r][k].ba    = soft_cas_i[r][k].ba;
-          cas_slot_d[r][k].eval  = soft_cas_eval[r][k];
-          pa_slot_d[r][k]        = '0;
-          pa_slot_d[r][k].valid  = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
-          pa_slot_d[r][k].src    = scrub_i[r] ? SrcScrub : SrcSoft;
-          pa_slot_d[r][k].cmd    = soft_pa_i[r][k].cmd;
-          pa_slot_d[r][k].bg     = soft_pa_i[r][k].bg;
-          pa_slot_d[r][k].ba     = soft_pa_i[r][k].ba;
-          pa_slot_d[r][k].eval   = soft_pa_eval[r][k];
+          cas_slot_d[r][k].src = scrub_i[r] ? SrcScrub : SrcSoft;
+          cas_slot_d[r][k].cmd = soft_cas_i[r][k].cmd;
+          cas_slot_d[r][k].bg = soft_cas_i[r][k].bg;
+          cas_slot_d[r][k].ba = soft_cas_i[r][k].ba;
+          cas_slot_d[r][k].eval = soft_cas_eval[r][k];
+          pa_slot_d[r][k] = '0;
+          pa_slot_d[r][k].valid = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
+          pa_slot_d[r][k].src = scrub_i[r] ? SrcScrub : SrcSoft;
+          pa_slot_d[r][k].cmd = soft_pa_i[r][k].cmd;
+          pa_slot_d[r][k].bg = soft_pa_i[r][k].bg;
+          pa_slot_d[r][k].ba = soft_pa_i[r][k].ba;
+          pa_slot_d[r][k].eval = soft_pa_eval[r][k];
+          ready[k] = !cas_slot_d[r][k].valid || cas_ready[r][soft_cas_i[r][k].cmd==CmdWr];
         end
       end
       maint_slot_d[r] = '{valid: maint_i[r].valid, req: maint_i[r], eval: maint_eval[r]};
 
       // A held head also hides the entry behind it, to keep FCFS
-      ready[0]        = !cas_slot_d[r][0].valid || cas_ready[r][cas_slot_d[r][0].cmd==CmdWr];
-      ready[1]        = !cas_slot_d[r][1].valid || cas_ready[r][cas_slot_d[r][1].cmd==CmdWr];
       if (!ready[0]) begin
         cas_slot_d[r][0].valid = 1'b0;
         cas_slot_d[r][1].valid = 1'b0;

@@ -13,12 +13,13 @@ module vd_timing
   parameter int unsigned CntWidth     = 7,
   parameter int unsigned LongCntWidth = 11
 ) (
-    input logic                clk_i,
+    input logic                                 clk_i,
     // Assertions read the reset synchronously in disable iff
     /* verilator lint_off SYNCASYNCNET */
-    input logic                rst_ni,
+    input logic                                 rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    input vd_reg_pkg::timing_t timing_i,
+    input vd_reg_pkg::timing_t                  timing_i,
+    input rank_t               [Requestors-1:0] rank_of_i, // rank of each hard requestor
 
     // Candidates of the next decision cycle
     input  cand_t      [Requestors-1:0]      hard_i,
@@ -138,14 +139,17 @@ module vd_timing
     return ev;
   endfunction
 
-  // A PRE, ACT or CAS of rank r to a bank
-  function automatic probe_t bank_probe(input cmd_e cmd, input logic valid, input rank_idx_t r,
+  // A PRE, ACT or CAS to a bank of the rank whose view is given. The
+  // maintenance masks of the view are not read here.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic probe_t bank_probe(input cmd_e cmd, input logic valid, input rank_view_t view,
                                         input bg_t bg, input ba_t ba);
+    /* verilator lint_on UNUSEDSIGNAL */
     probe_t pr;
     bank_t  b;
     b          = {bg, ba};
     pr         = '0;
-    pr.up      = (rank[r].power == PowerUp);
+    pr.up      = (view.power == PowerUp);
     pr.own     = '1;
     pr.all     = '1;
     pr.faw     = '1;
@@ -153,32 +157,56 @@ module vd_timing
     pr.early   = '1;
     unique case (cmd)
       CmdAct: begin
-        pr.ok      = valid && !rank[r].open[b];
-        pr.own     = rank[r].bank_act_m[b];
-        pr.all     = rank[r].bank_act_m[b] & rank[r].group_act_m[bg] & rank[r].act_m;
-        pr.faw     = rank[r].faw_m;
-        pr.faw_alt = rank[r].faw2_m;
+        pr.ok      = valid && !view.open[b];
+        pr.own     = view.bank_act_m[b];
+        pr.all     = view.bank_act_m[b] & view.group_act_m[bg] & view.act_m;
+        pr.faw     = view.faw_m;
+        pr.faw_alt = view.faw2_m;
       end
       CmdPre: begin
         pr.ok  = valid;
-        pr.own = rank[r].bank_pre_m[b];
-        pr.all = rank[r].bank_pre_m[b] & rank[r].pre_m;
+        pr.own = view.bank_pre_m[b];
+        pr.all = view.bank_pre_m[b] & view.pre_m;
       end
       CmdRd: begin
-        pr.ok    = valid && rank[r].open[b];
-        pr.own   = rank[r].bank_cas_m[b];
-        pr.all   = rank[r].bank_cas_m[b] & rank[r].group_rd_m[bg] & rank[r].rd_m;
-        pr.early = rank[r].bank_cas[b] & rank[r].group_rd[bg] & rank[r].rd;
+        pr.ok    = valid && view.open[b];
+        pr.own   = view.bank_cas_m[b];
+        pr.all   = view.bank_cas_m[b] & view.group_rd_m[bg] & view.rd_m;
+        pr.early = view.bank_cas[b] & view.group_rd[bg] & view.rd;
       end
       CmdWr: begin
-        pr.ok    = valid && rank[r].open[b];
-        pr.own   = rank[r].bank_cas_m[b];
-        pr.all   = rank[r].bank_cas_m[b] & rank[r].group_wr_m[bg] & rank[r].wr_m;
-        pr.early = rank[r].bank_cas[b] & rank[r].group_wr[bg] & rank[r].wr;
+        pr.ok    = valid && view.open[b];
+        pr.own   = view.bank_cas_m[b];
+        pr.all   = view.bank_cas_m[b] & view.group_wr_m[bg] & view.wr_m;
+        pr.early = view.bank_cas[b] & view.group_wr[bg] & view.wr;
       end
       default: pr.ok = 1'b0;
     endcase
     return pr;
+  endfunction
+
+  // A hard requestor's heads all go to the rank that the configuration gives
+  // it, which changes only while the controller is quiesced for a commit.
+  // The rank of each is kept here decoded, so the view of that rank is
+  // selected from a register and a head's own fields only pick the bank.
+  // Like the limit tables, the copy follows the configuration a cycle late.
+  logic [Requestors-1:0][Ranks-1:0] rank_sel_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rank_sel_q <= '0;
+    end else begin
+      for (int p = 0; p < Requestors; p++) begin
+        rank_sel_q[p] <= Ranks'(1) << rank_idx_t'(rank_of_i[p]);
+      end
+    end
+  end
+
+  function automatic rank_view_t view_of(input logic [Ranks-1:0] sel);
+    rank_view_t view;
+    view = '0;
+    for (int r = 0; r < Ranks; r++) view = view | (sel[r] ? rank[r] : '0);
+    return view;
   endfunction
 
   // Hard heads: bank, group and rank limits plus the requestor's own history
@@ -190,8 +218,7 @@ module vd_timing
       bg_t          bg;
 
       bg = hard_i[p].bg;
-      pr =
-          bank_probe(hard_i[p].cmd, hard_i[p].valid, rank_idx_t'(hard_i[p].rank), bg, hard_i[p].ba);
+      pr = bank_probe(hard_i[p].cmd, hard_i[p].valid, view_of(rank_sel_q[p]), bg, hard_i[p].ba);
 
       own_wait = '1;
       unique case (hard_i[p].cmd)
@@ -225,7 +252,7 @@ module vd_timing
           bank_probe(
             soft_cas_i[r][k].cmd,
             soft_cas_i[r][k].valid,
-            rank_idx_t'(r),
+            rank[r],
             soft_cas_i[r][k].bg,
             soft_cas_i[r][k].ba)
         );
@@ -233,7 +260,7 @@ module vd_timing
           bank_probe(
             soft_pa_i[r][k].cmd,
             soft_pa_i[r][k].valid,
-            rank_idx_t'(r),
+            rank[r],
             soft_pa_i[r][k].bg,
             soft_pa_i[r][k].ba)
         );

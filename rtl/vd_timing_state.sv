@@ -600,65 +600,194 @@ module vd_timing_state
   endfunction
 
 
+  // Each view of a counter is worked out for both of its next values, the
+  // reload selected by the command's phase and the count of the register,
+  // and the decoded decision then selects one. The decode thus meets only
+  // the select and not the compares. The count is compared as the register
+  // value against a limit NumPhases higher, which needs no subtraction.
+  function automatic phase_mask_t after_held(input limit_t value);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= limit_t'(q + 2 * NumPhases));
+    return mask;
+  endfunction
+
+  function automatic phase_reach_t reach_held(input limit_t value);
+    phase_reach_t reach;
+    for (int k = 0; k < PhaseMax; k++) reach[k] = (value <= limit_t'(k + 2 * NumPhases));
+    return reach;
+  endfunction
+
+  function automatic phase_mask_t after_sel(input logic load, input phase_mask_t phase,
+                                            input cnt_tab_t values, input cnt_t held);
+    phase_mask_t loaded;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? after_of(values[q]) : '0);
+    return load ? loaded : after_held(limit_t'(held));
+  endfunction
+
+  function automatic phase_reach_t reach_sel(input logic load, input phase_mask_t phase,
+                                             input cnt_tab_t values, input cnt_t held);
+    phase_reach_t loaded;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? reach_of(values[q]) : '0);
+    return load ? loaded : reach_held(limit_t'(held));
+  endfunction
+
+  function automatic phase_mask_t after_long_sel(input logic load, input phase_mask_t phase,
+                                                 input long_tab_t values, input long_t held);
+    phase_mask_t loaded;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) begin
+      loaded = loaded | (phase[q] ? after_long(values[q]) : '0);
+    end
+    return load ? loaded : after_held(limit_t'(held));
+  endfunction
+
+  function automatic phase_reach_t reach_long_sel(input logic load, input phase_mask_t phase,
+                                                  input long_tab_t values, input long_t held);
+    phase_reach_t loaded;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) begin
+      loaded = loaded | (phase[q] ? reach_long(values[q]) : '0);
+    end
+    return load ? loaded : reach_held(limit_t'(held));
+  endfunction
+
+  function automatic phase_reach_t reach_less_sel(input logic load, input phase_mask_t phase,
+                                                  input cnt_tab_t values, input cnt_t held,
+                                                  input limit_t [PhaseMax-1:0] bound);
+    phase_reach_t loaded, counted;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) begin
+      loaded = loaded | (phase[q] ? reach_less(values[q], bound) : '0);
+    end
+    for (int k = 0; k < PhaseMax; k++) begin
+      counted[k] = ({1'b0, limit_t'(held)} <= {1'b0, bound[k]} + NumPhases);
+    end
+    return load ? loaded : counted;
+  endfunction
+
+  function automatic phase_mask_t after_less_sel(input logic load, input phase_mask_t phase,
+                                                 input cnt_tab_t values, input cnt_t held,
+                                                 input limit_t [NumPhases-1:0] bound);
+    phase_mask_t loaded, counted;
+    loaded = '0;
+    for (int q = 0; q < NumPhases; q++) begin
+      loaded = loaded | (phase[q] ? after_less(values[q], bound) : '0);
+    end
+    for (int k = 0; k < NumPhases; k++) begin
+      counted[k] = ({1'b0, limit_t'(held)} <= {1'b0, bound[k]} + NumPhases);
+    end
+    return load ? loaded : counted;
+  endfunction
+
   // ===========================================================================
   // Earliest and legal phases of the next cycle per bank, group and rank
   // ===========================================================================
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      phase_reach_t base;
-      phase_mask_t base_m, common_m, ready_rd_m;
+      logic rd_here, wr_here, act_here, pre_any;
+      phase_reach_t base, rd_rd_s, wr_rd_s, rd_wr_s, wr_wr_s, xsdll, xs, mod;
+      phase_mask_t base_m, common_m, ready_rd_m, rd_rd_s_m, wr_rd_s_m, rd_wr_s_m, wr_wr_s_m;
+      phase_mask_t xsdll_m, xs_m, mod_m, rp_any_m;
+
+      rd_here  = cas_dec_q.rd[r];
+      wr_here  = cas_dec_q.wr[r];
+      act_here = pa_dec_q.act[r];
+      pre_any  = pa_dec_q.close[r];
 
       for (int b = 0; b < NumBanks; b++) begin
-        rank_o[r].bank_cas[b] = reach_less(rc_now[r][b], rcd_bound_i);
+        logic act_bank, pre_bank, rd_bank, wr_bank;
+        act_bank = act_here && pa_dec_q.bank[b];
+        pre_bank = pre_any && pa_dec_q.bank[b];
+        rd_bank = rd_here && cas_dec_q.bank[b];
+        wr_bank = wr_here && cas_dec_q.bank[b];
+
+        rank_o[r].bank_cas[b] =
+            reach_less_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b], rcd_bound_i);
         rank_o[r].bank_cas_m[b] = rank_o[r].bank_cas[b][NumPhases-1:0];
-        rank_o[r].bank_pre_m[b] = after_less(rc_now[r][b], ras_bound_i) & after_of(rtp_now[r][b]) &
-            after_of(wr_now[r][b]);
-        rank_o[r].bank_act_m[b] = after_of(rc_now[r][b]) & after_of(rp_now[r][b]);
+        rank_o[r].bank_pre_m[b] =
+            after_less_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b], ras_bound_i) &
+            after_sel(rd_bank, cas_phase, load_i[LoadRtp], rtp_q[r][b]) &
+            after_sel(wr_bank, cas_phase, load_i[LoadWrPre], wr_q[r][b]);
+        rank_o[r].bank_act_m[b] = after_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b]) &
+            after_sel(pre_bank, pa_phase, load_i[LoadRp], rp_q[r][b]);
       end
 
       for (int g = 0; g < NumBankGroups; g++) begin
-        rank_o[r].group_rd[g]    = reach_of(rd_rd_l_now[r][g]) & reach_of(wr_rd_l_now[r][g]);
-        rank_o[r].group_wr[g]    = reach_of(rd_wr_l_now[r][g]) & reach_of(wr_wr_l_now[r][g]);
-        rank_o[r].group_act_m[g] = after_of(rrd_l_now[r][g]);
-        rank_o[r].group_rd_m[g]  = after_of(rd_rd_l_now[r][g]) & after_of(wr_rd_l_now[r][g]);
-        rank_o[r].group_wr_m[g]  = after_of(rd_wr_l_now[r][g]) & after_of(wr_wr_l_now[r][g]);
+        logic act_group, rd_group, wr_group;
+        act_group = act_here && pa_dec_q.group[g];
+        rd_group = rd_here && cas_dec_q.group[g];
+        wr_group = wr_here && cas_dec_q.group[g];
+
+        rank_o[r].group_rd[g] = reach_sel(rd_group, cas_phase, load_i[LoadCcdL], rd_rd_l_q[r][g]) &
+            reach_sel(wr_group, cas_phase, load_i[LoadWtrL], wr_rd_l_q[r][g]);
+        rank_o[r].group_wr[g] = reach_sel(rd_group, cas_phase, load_i[LoadRtwL], rd_wr_l_q[r][g]) &
+            reach_sel(wr_group, cas_phase, load_i[LoadCcdL], wr_wr_l_q[r][g]);
+        rank_o[r].group_act_m[g] = after_sel(act_group, pa_phase, load_i[LoadRrdL], rrd_l_q[r][g]);
+        rank_o[r].group_rd_m[g] = after_sel(rd_group, cas_phase, load_i[LoadCcdL], rd_rd_l_q[r][g])
+            & after_sel(wr_group, cas_phase, load_i[LoadWtrL], wr_rd_l_q[r][g]);
+        rank_o[r].group_wr_m[g] = after_sel(rd_group, cas_phase, load_i[LoadRtwL], rd_wr_l_q[r][g])
+            & after_sel(wr_group, cas_phase, load_i[LoadCcdL], wr_wr_l_q[r][g]);
       end
 
       // Refresh, power-down exit, ZQ and self-refresh exit
-      base = reach_long(rfc_now[r]) & reach_of(xp_now[r]) & reach_of(zqcs_now[r]);
-      rank_o[r].rd = base & reach_long(xsdll_now[r]) & reach_of(mod_now[r]) &
-          reach_of(rd_rd_s_now[r]) & reach_of(wr_rd_s_now[r]);
-      rank_o[r].wr = base & reach_long(xs_now[r]) & reach_of(mod_now[r]) &
-          reach_of(rd_wr_s_now[r]) & reach_of(wr_wr_s_now[r]);
+      base = reach_long_sel(pa_dec_q.refresh[r], pa_phase, load_long_i[LoadRfc], rfc_q[r]) &
+          reach_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadXp], xp_q[r]) &
+          reach_sel(pa_dec_q.zq[r], pa_phase, load_i[LoadZqcs], zqcs_q[r]);
+      xsdll = reach_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXsdll], xsdll_q[r]);
+      xs = reach_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXs], xs_q[r]);
+      mod = reach_sel(pa_dec_q.mrs[r], pa_phase, load_i[LoadMod], mod_q[r]);
+      rd_rd_s = reach_sel(rd_here, cas_phase, load_i[LoadCcdS], rd_rd_s_q[r]);
+      rd_wr_s = reach_sel(rd_here, cas_phase, load_i[LoadRtwS], rd_wr_s_q[r]);
+      wr_rd_s = reach_sel(wr_here, cas_phase, load_i[LoadWtrS], wr_rd_s_q[r]);
+      wr_wr_s = reach_sel(wr_here, cas_phase, load_i[LoadCcdS], wr_wr_s_q[r]);
+      rank_o[r].rd = base & xsdll & mod & rd_rd_s & wr_rd_s;
+      rank_o[r].wr = base & xs & mod & rd_wr_s & wr_wr_s;
 
-      base_m = after_long(rfc_now[r]) & after_of(xp_now[r]) & after_of(zqcs_now[r]);
-      common_m = base_m & after_long(xs_now[r]) & after_of(mod_now[r]);
+      base_m = after_long_sel(pa_dec_q.refresh[r], pa_phase, load_long_i[LoadRfc], rfc_q[r]) &
+          after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadXp], xp_q[r]) &
+          after_sel(pa_dec_q.zq[r], pa_phase, load_i[LoadZqcs], zqcs_q[r]);
+      xsdll_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXsdll], xsdll_q[r]);
+      xs_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXs], xs_q[r]);
+      mod_m = after_sel(pa_dec_q.mrs[r], pa_phase, load_i[LoadMod], mod_q[r]);
+      rd_rd_s_m = after_sel(rd_here, cas_phase, load_i[LoadCcdS], rd_rd_s_q[r]);
+      rd_wr_s_m = after_sel(rd_here, cas_phase, load_i[LoadRtwS], rd_wr_s_q[r]);
+      wr_rd_s_m = after_sel(wr_here, cas_phase, load_i[LoadWtrS], wr_rd_s_q[r]);
+      wr_wr_s_m = after_sel(wr_here, cas_phase, load_i[LoadCcdS], wr_wr_s_q[r]);
+      rp_any_m = after_sel(pre_any, pa_phase, load_i[LoadRp], rp_any_q[r]);
+      common_m = base_m & xs_m & mod_m;
 
-      rank_o[r].rd_m = base_m & after_long(xsdll_now[r]) & after_of(mod_now[r]) &
-          after_of(rd_rd_s_now[r]) & after_of(wr_rd_s_now[r]);
-      rank_o[r].wr_m = common_m & after_of(rd_wr_s_now[r]) & after_of(wr_wr_s_now[r]);
-      rank_o[r].act_m = common_m & after_of(rrd_s_now[r]);
+      rank_o[r].rd_m = base_m & xsdll_m & mod_m & rd_rd_s_m & wr_rd_s_m;
+      rank_o[r].wr_m = common_m & rd_wr_s_m & wr_wr_s_m;
+      rank_o[r].act_m = common_m & after_sel(act_here, pa_phase, load_i[LoadRrdS], rrd_s_q[r]);
       rank_o[r].pre_m = common_m;
-      rank_o[r].faw_m = after_of(faw_now[r][3]);
-      rank_o[r].faw2_m = after_of(faw_now[r][2]);
-      rank_o[r].prea_m = common_m & after_of(ras_any_now[r]) & after_of(rtp_any_now[r]) &
-          after_of(wr_any_now[r]);
-      rank_o[r].idle_m = common_m & after_of(rp_any_now[r]);
-      rank_o[r].mrs_m = base_m & after_long(xs_now[r]) & after_of(rp_any_now[r]) &
-          after_of(mrd_now[r]);
+      // The newest three ACTs shift down one place on an ACT
+      rank_o[r].faw_m = act_here ? after_held(limit_t'(faw_q[r][2])) :
+          after_held(limit_t'(faw_q[r][3]));
+      rank_o[r].faw2_m = act_here ? after_held(limit_t'(faw_q[r][1])) :
+          after_held(limit_t'(faw_q[r][2]));
+      rank_o[r].prea_m = common_m & after_sel(act_here, pa_phase, load_i[LoadRas], ras_any_q[r]) &
+          after_sel(rd_here, cas_phase, load_i[LoadRtp], rtp_any_q[r]) &
+          after_sel(wr_here, cas_phase, load_i[LoadWrPre], wr_any_q[r]);
+      rank_o[r].idle_m = common_m & rp_any_m;
+      rank_o[r].mrs_m = base_m & xs_m & rp_any_m &
+          after_sel(pa_dec_q.mrs[r], pa_phase, load_i[LoadMrd], mrd_q[r]);
       // A PDE may fall inside tRFC. The power unit keeps it two cycles after
       // the REF, which covers tREFPDEN, and every other command still waits.
-      rank_o[r].pde_m = after_of(xp_now[r]) & after_of(zqcs_now[r]) & after_long(xs_now[r]) &
-          after_of(mod_now[r]) & after_of(rdpden_now[r]) & after_of(wrpden_now[r]) &
-          after_of(cke_hi_now[r]);
-      rank_o[r].pdx_m = after_of(cke_lo_now[r]);
-      rank_o[r].srx_m = after_of(ckesr_now[r]);
+      rank_o[r].pde_m = after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadXp], xp_q[r]) &
+          after_sel(pa_dec_q.zq[r], pa_phase, load_i[LoadZqcs], zqcs_q[r]) & xs_m & mod_m &
+          after_sel(rd_here, cas_phase, load_i[LoadRdpden], rdpden_q[r]) &
+          after_sel(wr_here, cas_phase, load_i[LoadWrpden], wrpden_q[r]) &
+          after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadCke], cke_hi_q[r]);
+      rank_o[r].pdx_m = after_sel(pa_dec_q.pde[r], pa_phase, load_i[LoadCke], cke_lo_q[r]);
+      rank_o[r].srx_m = after_sel(pa_dec_q.sre[r], pa_phase, load_i[LoadCkesr], ckesr_q[r]);
       rank_o[r].open = open_now[r];
       rank_o[r].closed = (open_now[r] == '0);
       rank_o[r].power = power_now[r];
 
       // Readiness at level 2
-      ready_rd_m = base_m & after_long(xsdll_now[r]) & after_of(mod_now[r]);
+      ready_rd_m = base_m & xsdll_m & mod_m;
       cas_ready_o[r][0] = (power_now[r] == PowerUp) && ready_rd_m[NumPhases-1];
       cas_ready_o[r][1] = (power_now[r] == PowerUp) && common_m[NumPhases-1];
     end
@@ -667,17 +796,28 @@ module vd_timing_state
   // Own spacing of each hard requestor
   always_comb begin
     for (int p = 0; p < Requestors; p++) begin
-      own_o[p].act_bg      = own_act_bg_now[p];
-      own_o[p].act_same_m  = after_of(own_rrd_l_now[p]);
-      own_o[p].act_other_m = after_of(own_rrd_s_now[p]);
-      own_o[p].faw_m       = after_of(own_faw_now[p]);
-      own_o[p].cas_bg      = own_cas_bg_now[p];
-      own_o[p].rd_same     = reach_of(own_rd_same_now[p]);
-      own_o[p].rd_other    = reach_of(own_rd_other_now[p]);
-      own_o[p].wr          = reach_of(own_wr_now[p]);
-      own_o[p].rd_same_m   = after_of(own_rd_same_now[p]);
-      own_o[p].rd_other_m  = after_of(own_rd_other_now[p]);
-      own_o[p].wr_m        = after_of(own_wr_now[p]);
+      logic act, cas, write;
+      act = pa_dec_q.own_act[p];
+      cas = cas_dec_q.own[p];
+      write = cas_dec_q.write;
+
+      own_o[p].act_bg = own_act_bg_now[p];
+      own_o[p].act_same_m = after_sel(act, pa_phase, load_i[LoadRrdL], own_rrd_l_q[p]);
+      own_o[p].act_other_m = after_sel(act, pa_phase, load_i[LoadRrdS], own_rrd_s_q[p]);
+      own_o[p].faw_m = after_sel(act, pa_phase, load_i[LoadFaw], own_faw_q[p]);
+      own_o[p].cas_bg = own_cas_bg_now[p];
+      own_o[p].rd_same = write ? reach_sel(cas, cas_phase, load_i[LoadWtrL], own_rd_same_q[p]) :
+          reach_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_same_q[p]);
+      own_o[p].rd_other = write ? reach_sel(cas, cas_phase, load_i[LoadWtrS], own_rd_other_q[p]) :
+          reach_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_other_q[p]);
+      own_o[p].wr = write ? reach_sel(cas, cas_phase, load_i[LoadOwnWrWr], own_wr_q[p]) :
+          reach_sel(cas, cas_phase, load_i[LoadOwnRdWr], own_wr_q[p]);
+      own_o[p].rd_same_m = write ? after_sel(cas, cas_phase, load_i[LoadWtrL], own_rd_same_q[p]) :
+          after_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_same_q[p]);
+      own_o[p].rd_other_m = write ? after_sel(cas, cas_phase, load_i[LoadWtrS], own_rd_other_q[p]) :
+          after_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_other_q[p]);
+      own_o[p].wr_m = write ? after_sel(cas, cas_phase, load_i[LoadOwnWrWr], own_wr_q[p]) :
+          after_sel(cas, cas_phase, load_i[LoadOwnRdWr], own_wr_q[p]);
     end
   end
 
