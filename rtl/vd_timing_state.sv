@@ -617,6 +617,13 @@ module vd_timing_state
     return reach;
   endfunction
 
+  // The count of held is within bound, one bit wider so the sum cannot wrap
+  function automatic logic held_within(input cnt_t held, input limit_t bound);
+    logic [LimitWidth:0] top;
+    top = {1'b0, bound} + (LimitWidth + 1)'(NumPhases);
+    return {1'b0, limit_t'(held)} <= top;
+  endfunction
+
   function automatic phase_mask_t after_sel(input logic load, input phase_mask_t phase,
                                             input cnt_tab_t values, input cnt_t held);
     phase_mask_t loaded;
@@ -661,9 +668,7 @@ module vd_timing_state
     for (int q = 0; q < NumPhases; q++) begin
       loaded = loaded | (phase[q] ? reach_less(values[q], bound) : '0);
     end
-    for (int k = 0; k < PhaseMax; k++) begin
-      counted[k] = ({1'b0, limit_t'(held)} <= {1'b0, bound[k]} + NumPhases);
-    end
+    for (int k = 0; k < PhaseMax; k++) counted[k] = held_within(held, bound[k]);
     return load ? loaded : counted;
   endfunction
 
@@ -675,9 +680,7 @@ module vd_timing_state
     for (int q = 0; q < NumPhases; q++) begin
       loaded = loaded | (phase[q] ? after_less(values[q], bound) : '0);
     end
-    for (int k = 0; k < NumPhases; k++) begin
-      counted[k] = ({1'b0, limit_t'(held)} <= {1'b0, bound[k]} + NumPhases);
-    end
+    for (int k = 0; k < NumPhases; k++) counted[k] = held_within(held, bound[k]);
     return load ? loaded : counted;
   endfunction
 
