@@ -332,7 +332,7 @@ module vd_arb
 
   always_comb begin
     for (int p = 0; p < Requestors; p++) begin
-      hard_ready[p] = cas_ready[rank_idx_t'(cfg_i.port[p].rank)][hard_i[p].cmd==CmdWr];
+      hard_ready[p] = cas_ready[rank_idx_t'(rank_of[p])][hard_i[p].cmd==CmdWr];
     end
   end
 
@@ -344,22 +344,26 @@ module vd_arb
         if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
           cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
           pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_i, hard_eval);
-          ready[k]         = (cas_pick[r][k] & ~hard_ready) == '0;
         end else begin
-          cas_slot_d[r][k] = '0;
+          cas_slot_d[r][k]       = '0;
           cas_slot_d[r][k].valid = soft_cas_i[r][k].valid && is_cas(soft_cas_i[r][k].cmd);
-          cas_slot_d[r][k].src = scrub_i[r] ? SrcScrub : SrcSoft;
-          cas_slot_d[r][k].cmd = soft_cas_i[r][k].cmd;
-          cas_slot_d[r][k].bg = soft_cas_i[r][k].bg;
-          cas_slot_d[r][k].ba = soft_cas_i[r][k].ba;
-          cas_slot_d[r][k].eval = soft_cas_eval[r][k];
-          pa_slot_d[r][k] = '0;
-          pa_slot_d[r][k].valid = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
-          pa_slot_d[r][k].src = scrub_i[r] ? SrcScrub : SrcSoft;
-          pa_slot_d[r][k].cmd = soft_pa_i[r][k].cmd;
-          pa_slot_d[r][k].bg = soft_pa_i[r][k].bg;
-          pa_slot_d[r][k].ba = soft_pa_i[r][k].ba;
-          pa_slot_d[r][k].eval = soft_pa_eval[r][k];
+          cas_slot_d[r][k].src   = scrub_i[r] ? SrcScrub : SrcSoft;
+          cas_slot_d[r][k].cmd   = soft_cas_i[r][k].cmd;
+          cas_slot_d[r][k].bg    = soft_cas_i[r][k].bg;
+          cas_slot_d[r][k].ba    = soft_cas_i[r][k].ba;
+          cas_slot_d[r][k].eval  = soft_cas_eval[r][k];
+          pa_slot_d[r][k]        = '0;
+          pa_slot_d[r][k].valid  = soft_pa_i[r][k].valid && is_pa(soft_pa_i[r][k].cmd);
+          pa_slot_d[r][k].src    = scrub_i[r] ? SrcScrub : SrcSoft;
+          pa_slot_d[r][k].cmd    = soft_pa_i[r][k].cmd;
+          pa_slot_d[r][k].bg     = soft_pa_i[r][k].bg;
+          pa_slot_d[r][k].ba     = soft_pa_i[r][k].ba;
+          pa_slot_d[r][k].eval   = soft_pa_eval[r][k];
+        end
+
+        if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
+          ready[k] = (cas_pick[r][k] & ~hard_ready) == '0;
+        end else begin
           ready[k] = !cas_slot_d[r][k].valid || cas_ready[r][soft_cas_i[r][k].cmd==CmdWr];
         end
       end

@@ -144,7 +144,6 @@ module vd_timing
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic probe_t bank_probe(input cmd_e cmd, input logic valid, input rank_view_t view,
                                         input bg_t bg, input ba_t ba);
-    /* verilator lint_on UNUSEDSIGNAL */
     probe_t pr;
     bank_t  b;
     b          = {bg, ba};
@@ -184,6 +183,7 @@ module vd_timing
     endcase
     return pr;
   endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // A hard requestor's heads all go to the rank that the configuration gives
   // it, which changes only while the controller is quiesced for a commit.
