@@ -15,11 +15,10 @@ module vd_dfi
     input vd_reg_pkg::cfg_t cfg_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Decided commands and write lines
-    // Tags, sources and ids are for the data path only
+    // Decision of the previous cycle and write lines
+    // Tags, sources, ids and acknowledges are for other consumers only
     /* verilator lint_off UNUSEDSIGNAL */
-    input issue_t    cas_issue_i,
-    input issue_t    pa_issue_i,
+    input issued_t   issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input dfi_line_t wr_line_i,
 
@@ -44,8 +43,9 @@ module vd_dfi
   // ===========================================================================
   // Parameters
   // ===========================================================================
-  // Schedules are filled in the cycle after the decision and read in the
-  // cycle before the DFI cycle, which needs three cycles of command delay.
+  // The issue register is the first stage. Schedules are filled from it in
+  // the cycle after the decision and read in the cycle before the DFI cycle,
+  // which needs three cycles of command delay.
   localparam int unsigned OutBase = CmdDelay - 3;
   localparam int unsigned OdtLength = 6;
   localparam int unsigned OdtRdMax = 15;
@@ -68,42 +68,44 @@ module vd_dfi
   // ===========================================================================
   // Command pipeline
   // ===========================================================================
-  stage_cmd_t cas_pipe_q[CmdDelay-1];
-  stage_cmd_t pa_pipe_q [CmdDelay-1];
+  localparam int unsigned PipeStages = CmdDelay - 2;
+
+  stage_cmd_t cas_pipe_q[PipeStages];
+  stage_cmd_t pa_pipe_q [PipeStages];
   stage_cmd_t cas_in;
   stage_cmd_t pa_in;
 
   assign cas_in = '{
-          valid: cas_issue_i.valid,
-          cmd: cas_issue_i.cmd,
-          phase: cas_issue_i.phase,
-          rank: cas_issue_i.rank,
-          bg: cas_issue_i.bg,
-          ba: cas_issue_i.ba,
-          row: cas_issue_i.row,
-          col: cas_issue_i.col
+          valid: issued_i.cas.valid,
+          cmd: issued_i.cas.cmd,
+          phase: issued_i.cas.phase,
+          rank: issued_i.cas.rank,
+          bg: issued_i.cas.bg,
+          ba: issued_i.cas.ba,
+          row: issued_i.cas.row,
+          col: issued_i.cas.col
       };
   assign pa_in = '{
-          valid: pa_issue_i.valid,
-          cmd: pa_issue_i.cmd,
-          phase: pa_issue_i.phase,
-          rank: pa_issue_i.rank,
-          bg: pa_issue_i.bg,
-          ba: pa_issue_i.ba,
-          row: pa_issue_i.row,
-          col: pa_issue_i.col
+          valid: issued_i.pa.valid,
+          cmd: issued_i.pa.cmd,
+          phase: issued_i.pa.phase,
+          rank: issued_i.pa.rank,
+          bg: issued_i.pa.bg,
+          ba: issued_i.pa.ba,
+          row: issued_i.pa.row,
+          col: issued_i.pa.col
       };
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int s = 0; s < CmdDelay - 1; s++) begin
+      for (int s = 0; s < PipeStages; s++) begin
         cas_pipe_q[s] <= '0;
         pa_pipe_q[s]  <= '0;
       end
     end else begin
       cas_pipe_q[0] <= cas_in;
       pa_pipe_q[0]  <= pa_in;
-      for (int s = 1; s < CmdDelay - 1; s++) begin
+      for (int s = 1; s < PipeStages; s++) begin
         cas_pipe_q[s] <= cas_pipe_q[s-1];
         pa_pipe_q[s]  <= pa_pipe_q[s-1];
       end
@@ -119,13 +121,11 @@ module vd_dfi
   rank_t                     first_rank;
   dfi_wr_t   [NumPhases-1:0] wr_group;
   dfi_rden_t [NumPhases-1:0] rden_group;
-  logic                      rd_decided;
 
-  assign first_valid = cas_pipe_q[0].valid;
-  assign first_cmd   = cas_pipe_q[0].cmd;
-  assign first_phase = cas_pipe_q[0].phase;
-  assign first_rank  = cas_pipe_q[0].rank;
-  assign rd_decided  = cas_issue_i.valid && (cas_issue_i.cmd == CmdRd);
+  assign first_valid = cas_in.valid;
+  assign first_cmd   = cas_in.cmd;
+  assign first_phase = cas_in.phase;
+  assign first_rank  = cas_in.rank;
 
   vd_dfi_wr u_wr (
     .clk_i        (clk_i),
@@ -143,7 +143,6 @@ module vd_dfi
     .rst_ni        (rst_ni),
     .trddata_en_i  (cfg_i.dfi.trddata_en),
     .tphy_rdlat_i  (cfg_i.dfi.tphy_rdlat),
-    .rd_decided_i  (rd_decided),
     .rd_valid_i    (first_valid && first_cmd == CmdRd),
     .rd_phase_i    (first_phase),
     .dfi_rd_i      (dfi_i.rd),
@@ -282,8 +281,8 @@ module vd_dfi
   logic                       reset_n_q;
   dfi_ctl_t                   ctl_q;
 
-  assign cas_last = cas_pipe_q[CmdDelay-2];
-  assign pa_last  = pa_pipe_q[CmdDelay-2];
+  assign cas_last = cas_pipe_q[PipeStages-1];
+  assign pa_last  = pa_pipe_q[PipeStages-1];
 
   always_comb begin
     cke_d = cke_q;
@@ -360,7 +359,7 @@ module vd_dfi
              rst_ni)
   `VD_ASSERT(a_odt_offset_range,
              !odt_insert || first_cmd != CmdRd || odt_rd_offset <= 8'(OdtRdMax), clk_i, rst_ni)
-  `VD_ASSERT_KNOWN(a_issue_known, {cas_issue_i.valid, pa_issue_i.valid}, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_issue_known, {issued_i.cas.valid, issued_i.pa.valid}, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_reset_known, dram_reset_n_i, clk_i, rst_ni)
 
   for (genvar q = 0; q < NumPhases; q++) begin : g_phase_check

@@ -13,8 +13,7 @@ module vd_dfi_rd
     input logic [5:0] trddata_en_i,
     input logic [6:0] tphy_rdlat_i,
 
-    // Read CAS in its decision cycle, and one cycle later
-    input logic   rd_decided_i,
+    // Read CAS in the issue register, one cycle after its decision
     input logic   rd_valid_i,
     input phase_t rd_phase_i,
 
@@ -321,7 +320,7 @@ module vd_dfi_rd
 
     unique case (mode_q)
       RdLearn: begin
-        if (rd_decided_i) begin
+        if (rd_valid_i) begin
           mode_d = RdLearnWait;
         end
       end
@@ -405,7 +404,10 @@ module vd_dfi_rd
   assign rd_line_o.valid = line_valid_q;
   assign rd_line_o.data  = line_data_q;
   assign rd_sync_loss_o  = loss_q;
-  assign rd_block_o      = block_q;
+
+  // The learning read reaches this block a cycle after its decision, so the
+  // read in the issue register holds reads itself in that cycle.
+  assign rd_block_o      = block_q || (mode_q == RdLearn && rd_valid_i);
 
   // ===========================================================================
   // Assertions
@@ -422,7 +424,7 @@ module vd_dfi_rd
     end
   end
 
-  `VD_ASSERT(a_no_read_while_blocked, !(rd_decided_i && rd_block_o), clk_i, rst_ni)
+  `VD_ASSERT(a_no_read_while_blocked, rd_valid_i |-> !$past(rd_block_o), clk_i, rst_ni)
   `VD_ASSERT(a_line_has_read, !line_load || inflight_q != '0, clk_i, rst_ni)
   `VD_ASSERT(a_line_not_with_loss, !(rd_line_o.valid && rd_sync_loss_o), clk_i, rst_ni)
   `VD_ASSERT(a_pending_range, !(rd_valid_i && pending_q == '1), clk_i, rst_ni)

@@ -13,10 +13,9 @@ module vd_dp
     /* verilator lint_off UNUSEDSIGNAL */
     // The ECC enable, tRCD and the scrub count are read here
     input vd_reg_pkg::cfg_t cfg_i,
-    // Phase, source and id of a CAS matter to the DFI and front ends only
-    input issue_t           cas_issue_i,
-    // PRE and ACT decisions are read by the scrubber only
-    input issue_t           pa_issue_i,
+    // Decision of the previous cycle, whose PRE and ACT only the scrubber
+    // reads
+    input issued_t          issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Refresh slot and scrub candidates
@@ -55,37 +54,27 @@ module vd_dp
   // ===========================================================================
   // Issue register
   // ===========================================================================
-  logic       wr_q;
-  logic       rd_q;
-  rtn_entry_t entry_q;
-  logic       cas_data;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Phase, source and id are not read here
+  issue_t     cas;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic       wr_issued;
+  logic       rd_issued;
+  rtn_entry_t entry;
   logic       ecc_on;
 
-  assign cas_data = cas_issue_i.valid && (cas_issue_i.cmd == CmdRd || cas_issue_i.cmd == CmdWr);
-  assign ecc_on   = EccEnable && cfg_i.ecc.ecc_en;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      wr_q <= 1'b0;
-      rd_q <= 1'b0;
-    end else begin
-      wr_q <= cas_issue_i.valid && cas_issue_i.cmd == CmdWr;
-      rd_q <= cas_issue_i.valid && cas_issue_i.cmd == CmdRd;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (cas_data) begin
-      entry_q <= '{
-          tag: cas_issue_i.tag,
-          rank: cas_issue_i.rank,
-          bg: cas_issue_i.bg,
-          ba: cas_issue_i.ba,
-          row: cas_issue_i.row,
-          col: cas_issue_i.col
+  assign cas = issued_i.cas;
+  assign wr_issued = cas.valid && cas.cmd == CmdWr;
+  assign rd_issued = cas.valid && cas.cmd == CmdRd;
+  assign ecc_on = EccEnable && cfg_i.ecc.ecc_en;
+  assign entry = '{
+          tag: cas.tag,
+          rank: cas.rank,
+          bg: cas.bg,
+          ba: cas.ba,
+          row: cas.row,
+          col: cas.col
       };
-    end
-  end
 
   // ===========================================================================
   // RMW store
@@ -118,8 +107,8 @@ module vd_dp
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
     .ecc_on_i    (ecc_on),
-    .wr_i        (wr_q),
-    .tag_i       (entry_q.tag),
+    .wr_i        (wr_issued),
+    .tag_i       (cas.tag),
     .wbuf_rd_o   (wbuf_rd_o),
     .wbuf_data_i (wbuf_data_i),
     .wr_cpl_o    (wr_cpl_o[0]),
@@ -149,8 +138,8 @@ module vd_dp
     .clk_i         (clk_i),
     .rst_ni        (rst_ni),
     .ecc_on_i      (ecc_on),
-    .rd_i          (rd_q),
-    .entry_i       (entry_q),
+    .rd_i          (rd_issued),
+    .entry_i       (entry),
     .rd_line_i     (rd_line_i),
     .rd_sync_loss_i(rd_sync_loss_i),
     .rd_fill_o     (rd_fill_o),
@@ -170,21 +159,20 @@ module vd_dp
   // ===========================================================================
   if (ScrubEnable) begin : g_scrub
     vd_dp_scrub u_scrub (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .cfg_i      (cfg_i),
-      .cas_issue_i(cas_issue_i),
-      .pa_issue_i (pa_issue_i),
-      .start_i    (scrub_start_i),
-      .stop_i     (scrub_stop_i),
-      .busy_o     (scrub_busy_o),
-      .mode_o     (scrub_mode_o),
-      .cas_o      (scrub_cas_o),
-      .pa_o       (scrub_pa_o),
-      .result_i   (scrub_result),
-      .line_i     (scrub_fixed),
-      .line_o     (scrub_line),
-      .idle_o     (scrub_idle)
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .cfg_i   (cfg_i),
+      .issued_i(issued_i),
+      .start_i (scrub_start_i),
+      .stop_i  (scrub_stop_i),
+      .busy_o  (scrub_busy_o),
+      .mode_o  (scrub_mode_o),
+      .cas_o   (scrub_cas_o),
+      .pa_o    (scrub_pa_o),
+      .result_i(scrub_result),
+      .line_i  (scrub_fixed),
+      .line_o  (scrub_line),
+      .idle_o  (scrub_idle)
     );
   end else begin : g_no_scrub
     assign scrub_busy_o = '0;
@@ -198,28 +186,23 @@ module vd_dp
   // A scrub line in progress keeps the read side busy
   assign rd_idle = rtn_idle && scrub_idle;
 
-  assign idle_o  = !wr_q && !rd_q && wr_idle && rd_idle;
+  assign idle_o  = !wr_issued && !rd_issued && wr_idle && rd_idle;
 
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `VD_ASSERT_KNOWN(a_cas_valid_known, cas_issue_i.valid, clk_i, rst_ni)
-  `VD_ASSERT(a_cas_tag_known, !cas_data || !$isunknown(cas_issue_i.tag), clk_i, rst_ni)
-  `VD_ASSERT(a_scrub_not_rmw, !cas_data || !(cas_issue_i.tag.scrub && cas_issue_i.tag.rmw), clk_i,
+  `VD_ASSERT_KNOWN(a_cas_valid_known, cas.valid, clk_i, rst_ni)
+  `VD_ASSERT(a_cas_tag_known, !(wr_issued || rd_issued) || !$isunknown(cas.tag), clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_not_rmw, !(wr_issued || rd_issued) || !(cas.tag.scrub && cas.tag.rmw), clk_i,
              rst_ni)
-  `VD_ASSERT(a_scrub_built, !cas_data || !cas_issue_i.tag.scrub || ScrubEnable, clk_i, rst_ni)
-  `VD_ASSERT(
-      a_wr_cpl_per_write,
-      cas_issue_i.valid && cas_issue_i.cmd == CmdWr && !cas_issue_i.tag.scrub |=> wr_cpl_o[0].valid && wbuf_rd_o.valid,
-      clk_i, rst_ni)
-  `VD_ASSERT(a_wr_cpl_has_write, wr_cpl_o[0].valid |-> $past
-                                 (cas_issue_i.valid && cas_issue_i.cmd == CmdWr), clk_i, rst_ni)
-  `VD_ASSERT(a_wr_line_delay,
-             cas_issue_i.valid && cas_issue_i.cmd == CmdWr |-> ##(WrLineDelay) wr_line_o.valid,
-             clk_i, rst_ni)
-  `VD_ASSERT(a_wr_line_has_write, wr_line_o.valid |-> $past
-                                  (cas_issue_i.valid && cas_issue_i.cmd == CmdWr, WrLineDelay),
-             clk_i, rst_ni)
+  `VD_ASSERT(a_scrub_built, !(wr_issued || rd_issued) || !cas.tag.scrub || ScrubEnable, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_wr_cpl_per_write,
+             wr_issued && !cas.tag.scrub |-> wr_cpl_o[0].valid && wbuf_rd_o.valid, clk_i, rst_ni)
+  `VD_ASSERT(a_wr_cpl_has_write, wr_cpl_o[0].valid |-> wr_issued, clk_i, rst_ni)
+  `VD_ASSERT(a_wr_line_delay, wr_issued |-> ##(WrLineDelay-1) wr_line_o.valid, clk_i, rst_ni)
+  `VD_ASSERT(a_wr_line_has_write, wr_line_o.valid |-> $past(wr_issued, WrLineDelay - 1), clk_i,
+             rst_ni)
 
 `ifndef VD_NO_ASSERT
   // An RMW write must find its old line stored and not yet merged

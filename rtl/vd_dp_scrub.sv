@@ -14,9 +14,9 @@ module vd_dp_scrub
     /* verilator lint_off UNUSEDSIGNAL */
     // Only the timing set and the scrub count are read
     input vd_reg_pkg::cfg_t cfg_i,
-    // Tags, ids and addresses of decided commands are not needed here
-    input issue_t           cas_issue_i,
-    input issue_t           pa_issue_i,
+    // Decision of the previous cycle, of which only the commands, sources,
+    // ranks and the ACT phase are read
+    input issued_t          issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
     // Refresh slot
@@ -42,39 +42,20 @@ module vd_dp_scrub
   // ===========================================================================
   // Own commands
   // ===========================================================================
-  // Decisions arrive late in the cycle, so they are registered before the
-  // sequence acts on them. A candidate is hidden in the cycle after its own
-  // decision, which keeps the arbiter from taking it twice.
-  logic   act_done;
-  logic   pre_done;
-  logic   rd_done;
-  logic   wr_done;
-  logic   act_q;
-  logic   pre_q;
-  logic   rd_q;
-  logic   wr_q;
-  phase_t act_phase_q;
+  // The sequence acts on its own command in the issue register, and the
+  // candidate just taken is hidden in that cycle, so the arbiter never takes
+  // it twice.
+  logic   act_issued;
+  logic   pre_issued;
+  logic   rd_issued;
+  logic   wr_issued;
+  phase_t act_phase;
 
-  assign act_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdAct;
-  assign pre_done = pa_issue_i.valid && pa_issue_i.src == SrcScrub && pa_issue_i.cmd == CmdPre;
-  assign rd_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdRd;
-  assign wr_done  = cas_issue_i.valid && cas_issue_i.src == SrcScrub && cas_issue_i.cmd == CmdWr;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      act_q       <= 1'b0;
-      pre_q       <= 1'b0;
-      rd_q        <= 1'b0;
-      wr_q        <= 1'b0;
-      act_phase_q <= '0;
-    end else begin
-      act_q       <= act_done;
-      pre_q       <= pre_done;
-      rd_q        <= rd_done;
-      wr_q        <= wr_done;
-      act_phase_q <= pa_issue_i.phase;
-    end
-  end
+  assign act_issued = issued_i.pa.valid && issued_i.pa.src == SrcScrub && issued_i.pa.cmd == CmdAct;
+  assign pre_issued = issued_i.pa.valid && issued_i.pa.src == SrcScrub && issued_i.pa.cmd == CmdPre;
+  assign rd_issued        = issued_i.cas.valid && issued_i.cas.src == SrcScrub && issued_i.cas.cmd == CmdRd;
+  assign wr_issued        = issued_i.cas.valid && issued_i.cas.src == SrcScrub && issued_i.cas.cmd == CmdWr;
+  assign act_phase = issued_i.pa.phase;
 
   // ===========================================================================
   // Slot start
@@ -199,12 +180,12 @@ module vd_dp_scrub
 
   // Whole cycles from the ACT's own phase to tRCD. The read is offered one
   // cycle before that, because the arbiter registers candidates.
-  assign rcd_cycles = WaitWidth'((9'(act_phase_q) + 9'(cfg_i.timing.rcd)) >> 2);
+  assign rcd_cycles = WaitWidth'((9'(act_phase) + 9'(cfg_i.timing.rcd)) >> 2);
   assign stopping = stop_i[rank_q];
   assign aborting = stopping && (stop_run_q >= abort_delay_q);
 
   // The PRE decided in the previous cycle ends the slot's scrub
-  assign last_pre   = (state_q == ScrubPre) && pre_q
+  assign last_pre   = (state_q == ScrubPre) && pre_issued
                       && (left_q == CountWidth'(1) || stop_q || drop_q);
 
   always_comb begin
@@ -228,7 +209,7 @@ module vd_dp_scrub
       // An ACT shown in the previous cycle may have been decided in this one,
       // so the scrub ends on a stop only once no ACT was shown.
       ScrubAct: begin
-        if (act_q) begin
+        if (act_issued) begin
           state_d = (rcd_cycles > WaitWidth'(3)) ? ScrubRcd : ScrubRead;
           wait_d  = rcd_cycles - WaitWidth'(3);
         end else if (stopping && !act_shown_q) begin
@@ -247,7 +228,7 @@ module vd_dp_scrub
         end
       end
       ScrubRead: begin
-        if (rd_q) begin
+        if (rd_issued) begin
           state_d = ScrubData;
         end else if (aborting && !rd_shown_q) begin
           state_d = ScrubPre;
@@ -262,12 +243,12 @@ module vd_dp_scrub
         end
       end
       ScrubWrite: begin
-        if (wr_q) begin
+        if (wr_issued) begin
           state_d = ScrubPre;
         end
       end
       ScrubPre: begin
-        if (pre_q) begin
+        if (pre_issued) begin
           walk_step = !drop_q;
           left_d    = left_q - CountWidth'(1);
           state_d   = last_pre ? ScrubIdle : ScrubAct;
@@ -366,10 +347,10 @@ module vd_dp_scrub
   always_comb begin
     pa_o  = pa_q;
     cas_o = cas_q;
-    if (pre_q || act_q || (pa_q.cmd == CmdAct && stop_i[pa_q.rank])) begin
+    if (pre_issued || act_issued || (pa_q.cmd == CmdAct && stop_i[pa_q.rank])) begin
       pa_o.valid = 1'b0;
     end
-    if (rd_q || wr_q || (cas_q.cmd == CmdRd && aborting)) begin
+    if (rd_issued || wr_issued || (cas_q.cmd == CmdRd && aborting)) begin
       cas_o.valid = 1'b0;
     end
   end
@@ -393,36 +374,50 @@ module vd_dp_scrub
   `VD_ASSERT_ONEHOT0(a_start_onehot, start_i, clk_i, rst_ni)
   `VD_ASSERT(a_start_when_idle, |start_i |-> state_q == ScrubIdle, clk_i, rst_ni)
   `VD_ASSERT(a_result_expected, result_i.valid |-> state_q == ScrubData, clk_i, rst_ni)
-  `VD_ASSERT(a_act_expected, act_done |-> state_q == ScrubAct && pa_issue_i.rank == rank_q, clk_i,
-             rst_ni)
-  `VD_ASSERT(a_pre_expected, pre_done |-> state_q == ScrubPre && pa_issue_i.rank == rank_q, clk_i,
-             rst_ni)
-  `VD_ASSERT(a_rd_expected, rd_done |-> state_q == ScrubRead && cas_issue_i.rank == rank_q, clk_i,
-             rst_ni)
-  `VD_ASSERT(a_wr_expected, wr_done |-> state_q == ScrubWrite && cas_issue_i.rank == rank_q, clk_i,
-             rst_ni)
+  `VD_ASSERT(a_act_expected, act_issued |-> state_q == ScrubAct && issued_i.pa.rank == rank_q,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_pre_expected, pre_issued |-> state_q == ScrubPre && issued_i.pa.rank == rank_q,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_rd_expected, rd_issued |-> state_q == ScrubRead && issued_i.cas.rank == rank_q,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_wr_expected, wr_issued |-> state_q == ScrubWrite && issued_i.cas.rank == rank_q,
+             clk_i, rst_ni)
   `VD_ASSERT(
       a_ends_precharged,
       state_q != ScrubIdle && state_d == ScrubIdle |-> state_q == ScrubAct || state_q == ScrubPre,
       clk_i, rst_ni)
-  `VD_ASSERT(a_no_act_after_stop, act_done |-> !$past(stopping), clk_i, rst_ni)
+  `VD_ASSERT(a_no_act_after_stop, act_issued |-> !$past(stopping, 2), clk_i, rst_ni)
 
   // While the scrubber works on a rank, the rank's own traffic and its
   // maintenance commands are held, so no port write can fall between a scrub
-  // read and its rewrite.
-  `VD_ASSERT(a_rank_quiet_cas,
-             !(cas_issue_i.valid && cas_issue_i.src != SrcScrub && busy_o[cas_issue_i.rank]),
-             clk_i, rst_ni)
+  // read and its rewrite. The decision in the issue register is checked
+  // against the busy ranks of its own cycle.
+`ifndef VD_NO_ASSERT
+  logic [NumRanks-1:0] busy_past_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_past_q <= '0;
+    end else begin
+      busy_past_q <= busy_o;
+    end
+  end
+`endif
+
+  `VD_ASSERT(
+      a_rank_quiet_cas,
+      !(issued_i.cas.valid && issued_i.cas.src != SrcScrub && busy_past_q[issued_i.cas.rank]),
+      clk_i, rst_ni)
   `VD_ASSERT(a_rank_quiet_pa,
-             !(pa_issue_i.valid && pa_issue_i.src != SrcScrub && busy_o[pa_issue_i.rank]), clk_i,
-             rst_ni)
+             !(issued_i.pa.valid && issued_i.pa.src != SrcScrub && busy_past_q[issued_i.pa.rank]),
+             clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_slot_known, {start_i, stop_i, result_i.valid}, clk_i, rst_ni)
 
-  `VD_ASSERT(a_no_read_after_abort, rd_done |-> !$past(aborting), clk_i, rst_ni)
+  `VD_ASSERT(a_no_read_after_abort, rd_issued |-> !$past(aborting, 2), clk_i, rst_ni)
   `VD_ASSERT(a_mask_held_in_phase, state_q != ScrubIdle |=> $stable(walk_mask_q), clk_i, rst_ni)
-  `VD_ASSERT(a_drop_keeps_walk, drop_q && pre_q |-> !walk_step, clk_i, rst_ni)
+  `VD_ASSERT(a_drop_keeps_walk, drop_q && pre_issued |-> !walk_step, clk_i, rst_ni)
 
-  `VD_COVER(c_rewrite, wr_done, clk_i, rst_ni)
+  `VD_COVER(c_rewrite, wr_issued, clk_i, rst_ni)
   `VD_COVER(c_abort, state_q == ScrubRead && state_d == ScrubPre, clk_i, rst_ni)
   `VD_COVER(c_stop_early, state_q == ScrubAct && stopping && left_q != '0, clk_i, rst_ni)
 

@@ -89,12 +89,22 @@ module tb_dfi;
   dfi_out_t         dfi_out;
   dfi_in_t          dfi_in;
 
+  // Issue register of the arbiter, one cycle after the decision
+  issued_t          issue_reg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_reg <= '0;
+    end else begin
+      issue_reg <= '{cas: cas_issue, pa: pa_issue, ack: '0};
+    end
+  end
+
   vd_dfi u_dut (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .cfg_i         (cfg),
-    .cas_issue_i   (cas_issue),
-    .pa_issue_i    (pa_issue),
+    .issued_i      (issue_reg),
     .wr_line_i     (wr_line),
     .rd_line_o     (rd_line),
     .rd_sync_loss_o(rd_sync_loss),

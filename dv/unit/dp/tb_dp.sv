@@ -44,12 +44,22 @@ module tb_dp;
   ecc_log_t                  ecc_log;
   logic                      idle;
 
+  // Issue register of the arbiter, one cycle after the decision
+  issued_t                   issue_reg;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_reg <= '0;
+    end else begin
+      issue_reg <= '{cas: cas_issue, pa: pa_issue, ack: '0};
+    end
+  end
+
   vd_dp u_dp (
     .clk_i         (clk),
     .rst_ni        (rst_n),
     .cfg_i         (cfg),
-    .cas_issue_i   (cas_issue),
-    .pa_issue_i    (pa_issue),
+    .issued_i      (issue_reg),
     .scrub_start_i (scrub_start),
     .scrub_stop_i  (scrub_stop),
     .scrub_busy_o  (scrub_busy),
