@@ -112,7 +112,7 @@ module vd_axi_port_rd
   lines_t                       ar_lines;
   tracker_t                     release_index;
   logic                         pick_valid;
-  logic                         pick_take;
+  logic                         pick_load;
   tracker_t                     pick_index;
 
   assign alloc_index = tracker_t'(lowest_set(64'(~used_q)));
@@ -346,7 +346,7 @@ module vd_axi_port_rd
         beats_q[alloc_index]    <= ar_beats;
       end
 
-      if (pick_take) begin
+      if (pick_load) begin
         busy_q[pick_index] <= 1'b1;
       end
 
@@ -361,7 +361,8 @@ module vd_axi_port_rd
   // Burst pick
   // ===========================================================================
   // A burst may start once every line is in the buffer and it is the oldest
-  // of its ID.
+  // of its ID. The pick is registered before its head slot is looked up, to
+  // keep the 32-way pick and the slot lookup in separate cycles.
   logic [NumTrackers-1:0] ready;
 
   always_comb begin
@@ -374,10 +375,31 @@ module vd_axi_port_rd
     .clk_i    (clk_i),
     .rst_ni   (rst_ni),
     .request_i(ready),
-    .advance_i(pick_take),
+    .advance_i(pick_load),
     .valid_o  (pick_valid),
     .grant_o  (pick_index)
   );
+
+  logic     picked_valid_q;
+  tracker_t picked_index_q;
+  logic     pick_take;
+
+  assign pick_load = pick_valid && (!picked_valid_q || pick_take);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      picked_valid_q <= 1'b0;
+      picked_index_q <= '0;
+    end else begin
+      if (pick_take) begin
+        picked_valid_q <= 1'b0;
+      end
+      if (pick_load) begin
+        picked_valid_q <= 1'b1;
+        picked_index_q <= pick_index;
+      end
+    end
+  end
 
   // ===========================================================================
   // Segment reads
@@ -394,7 +416,7 @@ module vd_axi_port_rd
   // when the line register is free in the next cycle.
   assign seg_last  = slot_last_q[seg_slot_q];
   assign seg_read  = seg_valid_q && !fill_i && !held_valid_d;
-  assign pick_take = pick_valid && (!seg_valid_q || (seg_read && seg_last));
+  assign pick_take = picked_valid_q && (!seg_valid_q || (seg_read && seg_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -413,8 +435,8 @@ module vd_axi_port_rd
 
       if (pick_take) begin
         seg_valid_q   <= 1'b1;
-        seg_tracker_q <= pick_index;
-        seg_slot_q    <= head_slot_q[pick_index];
+        seg_tracker_q <= picked_index_q;
+        seg_slot_q    <= head_slot_q[picked_index_q];
         seg_first_q   <= 1'b1;
       end
     end
@@ -602,6 +624,10 @@ module vd_axi_port_rd
   `VD_ASSERT(a_fill_count, fill_q |-> unfilled_q[fill_owner_q] != '0, clk_i, rst_ni)
   `VD_ASSERT(a_reject_count, reject_q |-> unfilled_q[reject_owner_q] != '0, clk_i, rst_ni)
   `VD_ASSERT(a_split_tracker_used, split_valid_q |-> used_q[split_tracker_q], clk_i, rst_ni)
+  `VD_ASSERT(
+      a_picked_ready,
+      picked_valid_q |-> used_q[picked_index_q] && busy_q[picked_index_q] && order_head[picked_index_q],
+      clk_i, rst_ni)
   `VD_ASSERT_HANDSHAKE(a_r, r_valid_q, r_ready_i, r_o, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_r_valid_known, r_valid_q, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ar_ready_known, ar_ready_o, clk_i, rst_ni)
