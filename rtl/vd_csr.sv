@@ -111,17 +111,15 @@ module vd_csr
   // Either reset sets the request synchronizer and clears the ready flag. The
   // core takes requests only once it has seen the line low, so a request
   // raised before a reset is never taken after it.
-  logic apb_rst_core_n;
   logic req_rst_n;
   logic req_sync;
 
-  vd_rst_sync u_rst_sync_apb (
-    .clk_i (clk_i),
-    .rst_ni(presetn_i),
-    .rst_no(apb_rst_core_n)
+  vd_rst_sync_dual u_rst_sync_req (
+    .clk_i   (clk_i),
+    .rst_a_ni(rst_ni),
+    .rst_b_ni(presetn_i),
+    .rst_no  (req_rst_n)
   );
-
-  assign req_rst_n = rst_ni && apb_rst_core_n;
 
   vd_sync #(
     .Width     (1),

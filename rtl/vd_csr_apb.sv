@@ -75,12 +75,21 @@ module vd_csr_apb
   // The core is ready once it has seen the request line low after either
   // reset. Until then no request is raised, so a request from before a reset
   // is never taken and never answers a later one.
+  logic ready_rst_n;
+
+  vd_rst_sync_dual u_rst_sync_ready (
+    .clk_i   (pclk_i),
+    .rst_a_ni(presetn_i),
+    .rst_b_ni(core_rst_ni),
+    .rst_no  (ready_rst_n)
+  );
+
   vd_sync #(
     .Width     (1),
     .ResetValue(1'b0)
   ) u_sync_ready (
     .clk_i (pclk_i),
-    .rst_ni(apb_rst_n && core_rst_ni),
+    .rst_ni(ready_rst_n),
     .d_i   (core_ready_i),
     .q_o   (core_ready)
   );

@@ -1,5 +1,6 @@
 vd_sync.sv
 vd_rst_sync.sv
+vd_rst_sync_dual.sv
 vd_clkgate.sv
 vd_ram_1rw.sv
 vd_fifo.sv
