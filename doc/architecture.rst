@@ -198,10 +198,11 @@ from the decision cycle t of the CAS. The write pipeline is listed first.
    * - Cycle
      - Step
    * - t
-     - Write CAS decided, seen by vd_dp in cas_issue
+     - Write CAS decided
    * - t + 1
-     - Line requested from the port's write buffer (wbuf_rd_o, port and
-       slot) and write completion with OKAY to the port (wr_cpl_o[0])
+     - Write CAS in the issue register copies of vd_dp and vd_dfi. Line
+       requested from the port's write buffer (wbuf_rd_o, port and slot) and
+       write completion with OKAY to the port (wr_cpl_o[0])
    * - t + 2
      - Old line of an RMW write read from its RMW entry
    * - t + 3
@@ -215,10 +216,11 @@ from the decision cycle t of the CAS. The write pipeline is listed first.
      - Earliest cycle of the first data phase on the DFI, reached when
        tphy_wrlat + tphy_wrdata is 8 and the command is on phase 0
 
-vd_dfi places the wrdata_en and data phases of each write in a schedule when
-the command leaves the first stage of its pipeline, and pops the queue at the
-last data phase of a line. A phase that starts the next line in the cycle the
-previous one ends reads the entry behind the head.
+The issue register copy is the first stage of both pipelines, so taking the
+decision from it adds no cycle. vd_dfi places the wrdata_en and data phases
+of each write in a schedule while the command is in that stage, and pops the
+queue at the last data phase of a line. A phase that starts the next line in
+the cycle the previous one ends reads the entry behind the head.
 
 A read CAS pushes its tag (port, slot, RMW entry, bank address) into the
 64-entry return FIFO of vd_dp in cycle t + 1. vd_dfi drives rddata_en from its
@@ -247,7 +249,9 @@ listed below, with D the DFI cycle of the last data phase of the read.
 
 The first read after reset or after a recovery runs alone and sets the PHY
 latency that every later read must meet exactly, so a missing, late or extra
-phase is caught before any line moves on. RMW entries 0 to 7 belong to the
+phase is caught before any line moves on. It raises rd_block in the cycle
+after its decision, while it is in the issue register copy of vd_dfi, so no
+second read is decided in that cycle. RMW entries 0 to 7 belong to the
 hard ports and entries 8 to 15 are shared by soft requests. An RMW read
 with an uncorrectable or lost line reports rmw_done with its uncorrectable
 bit set, together with the withdrawal of its write on wr_cpl_o[1].
