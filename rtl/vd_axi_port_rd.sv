@@ -380,26 +380,35 @@ module vd_axi_port_rd
     .grant_o  (pick_index)
   );
 
-  logic     picked_valid_q;
-  tracker_t picked_index_q;
-  logic     pick_take;
+  // Picked bursts wait in a queue of two. A pick is pushed while the queue
+  // has room, so the pick never waits on this cycle's segment reads, and a
+  // burst can still start in every cycle.
+  logic           picked_valid;
+  tracker_t       picked_index;
+  logic           picked_room;
+  logic           pick_take;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // Room comes from the push side, so the fill level is not needed
+  logic     [1:0] picked_count;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign pick_load = pick_valid && (!picked_valid_q || pick_take);
+  assign pick_load = pick_valid && picked_room;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      picked_valid_q <= 1'b0;
-      picked_index_q <= '0;
-    end else begin
-      if (pick_take) begin
-        picked_valid_q <= 1'b0;
-      end
-      if (pick_load) begin
-        picked_valid_q <= 1'b1;
-        picked_index_q <= pick_index;
-      end
-    end
-  end
+  vd_fifo #(
+    .Depth (2),
+    .data_t(tracker_t)
+  ) u_picked (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .flush_i     (1'b0),
+    .push_valid_i(pick_valid),
+    .push_ready_o(picked_room),
+    .push_data_i (pick_index),
+    .pop_valid_o (picked_valid),
+    .pop_ready_i (pick_take),
+    .pop_data_o  (picked_index),
+    .count_o     (picked_count)
+  );
 
   // ===========================================================================
   // Segment reads
@@ -408,6 +417,7 @@ module vd_axi_port_rd
   tracker_t seg_tracker_q;
   slot_t    seg_slot_q;
   logic     seg_first_q;
+  beats_t   seg_beats_q;
   logic     seg_last;
   logic     seg_read;
   logic     held_valid_d;
@@ -416,7 +426,7 @@ module vd_axi_port_rd
   // when the line register is free in the next cycle.
   assign seg_last  = slot_last_q[seg_slot_q];
   assign seg_read  = seg_valid_q && !fill_i && !held_valid_d;
-  assign pick_take = picked_valid_q && (!seg_valid_q || (seg_read && seg_last));
+  assign pick_take = picked_valid && (!seg_valid_q || (seg_read && seg_last));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -435,10 +445,18 @@ module vd_axi_port_rd
 
       if (pick_take) begin
         seg_valid_q   <= 1'b1;
-        seg_tracker_q <= picked_index_q;
-        seg_slot_q    <= head_slot_q[picked_index_q];
+        seg_tracker_q <= picked_index;
+        seg_slot_q    <= head_slot_q[picked_index];
         seg_first_q   <= 1'b1;
       end
+    end
+  end
+
+  // The walk of the burst travels with its first line, so the beat step does
+  // not wait on a lookup among the trackers.
+  always_ff @(posedge clk_i) begin
+    if (pick_take) begin
+      seg_beats_q <= beats_q[picked_index];
     end
   end
 
@@ -466,6 +484,7 @@ module vd_axi_port_rd
   slot_t                    pend_slot_q;
   tracker_t                 pend_tracker_q;
   logic                     pend_first_q;
+  beats_t                   pend_beats_q;
 
   logic                     held_valid_q;
   logic     [LineWidth-1:0] held_data_q;
@@ -503,7 +522,7 @@ module vd_axi_port_rd
 
   // The first line of a burst brings the burst's walk from its tracker
   assign new_burst = pend_valid_q && pend_first_q;
-  assign walk = new_burst ? beats_q[pend_tracker_q] : walk_q;
+  assign walk = new_burst ? pend_beats_q : walk_q;
   assign walk_id = new_burst ? order_id[pend_tracker_q] : walk_id_q;
   assign walk_tracker = new_burst ? pend_tracker_q : walk_tracker_q;
 
@@ -586,6 +605,9 @@ module vd_axi_port_rd
   assign held_load = pend_valid_q && held_valid_d;
 
   always_ff @(posedge clk_i) begin
+    if (seg_read && seg_first_q) begin
+      pend_beats_q <= seg_beats_q;
+    end
     if (held_load) begin
       held_data_q <= ram_rdata;
     end
@@ -626,7 +648,7 @@ module vd_axi_port_rd
   `VD_ASSERT(a_split_tracker_used, split_valid_q |-> used_q[split_tracker_q], clk_i, rst_ni)
   `VD_ASSERT(
       a_picked_ready,
-      picked_valid_q |-> used_q[picked_index_q] && busy_q[picked_index_q] && order_head[picked_index_q],
+      picked_valid |-> used_q[picked_index] && busy_q[picked_index] && order_head[picked_index],
       clk_i, rst_ni)
   `VD_ASSERT_HANDSHAKE(a_r, r_valid_q, r_ready_i, r_o, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_r_valid_known, r_valid_q, clk_i, rst_ni)
