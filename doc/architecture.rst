@@ -270,7 +270,10 @@ is enough on average. A write slot is freed once its line has both been read
 by vd_dp and completed, in either order, or has been withdrawn or rejected. A
 read slot is freed when its line is read out to the R channel. Completions
 reach the per-burst counters of a port one cycle after the event, which adds
-one cycle before a B response and before a read burst can start.
+one cycle before a B response and before a read burst can start. A read burst
+then waits one more cycle in a queue of two picked bursts, so the pick among
+the 32 trackers and the lookup of the burst's first slot fall in separate
+cycles.
 
 6 Maintenance
 =============
