@@ -94,7 +94,10 @@ The units and their storage are listed below.
      - None, the table is read from the RAM in vd_csr
 
 RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
-vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
+vd_sync, vd_rst_sync, vd_rst_sync_dual and vd_clkgate in rtl/lib.
+vd_rst_sync_dual is asserted by either of two resets and released two cycles
+after both, and it resets both sides of the register handshake, so no gate
+sits on a reset net outside the wrappers.
 
 3 Request path
 ==============
