@@ -45,17 +45,21 @@ module vd_dp_scrub
   // The sequence acts on its own command in the issue register, and the
   // candidate just taken is hidden in that cycle, so the arbiter never takes
   // it twice.
+  logic   own_pa;
+  logic   own_cas;
   logic   act_issued;
   logic   pre_issued;
   logic   rd_issued;
   logic   wr_issued;
   phase_t act_phase;
 
-  assign act_issued = issued_i.pa.valid && issued_i.pa.src == SrcScrub && issued_i.pa.cmd == CmdAct;
-  assign pre_issued = issued_i.pa.valid && issued_i.pa.src == SrcScrub && issued_i.pa.cmd == CmdPre;
-  assign rd_issued        = issued_i.cas.valid && issued_i.cas.src == SrcScrub && issued_i.cas.cmd == CmdRd;
-  assign wr_issued        = issued_i.cas.valid && issued_i.cas.src == SrcScrub && issued_i.cas.cmd == CmdWr;
-  assign act_phase = issued_i.pa.phase;
+  assign own_pa     = issued_i.pa.valid && issued_i.pa.src == SrcScrub;
+  assign own_cas    = issued_i.cas.valid && issued_i.cas.src == SrcScrub;
+  assign act_issued = own_pa && issued_i.pa.cmd == CmdAct;
+  assign pre_issued = own_pa && issued_i.pa.cmd == CmdPre;
+  assign rd_issued  = own_cas && issued_i.cas.cmd == CmdRd;
+  assign wr_issued  = own_cas && issued_i.cas.cmd == CmdWr;
+  assign act_phase  = issued_i.pa.phase;
 
   // ===========================================================================
   // Slot start
