@@ -94,7 +94,10 @@ The units and their storage are listed below.
      - None, the table is read from the RAM in vd_csr
 
 RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
-vd_sync, vd_rst_sync and vd_clkgate in rtl/lib.
+vd_sync, vd_rst_sync, vd_rst_sync_dual and vd_clkgate in rtl/lib.
+vd_rst_sync_dual is asserted by either of two resets and released two cycles
+after both, and it resets both sides of the register handshake, so no gate
+sits on a reset net outside the wrappers.
 
 3 Request path
 ==============
@@ -204,10 +207,11 @@ from the decision cycle t of the CAS. The write pipeline is listed first.
    * - Cycle
      - Step
    * - t
-     - Write CAS decided, seen by vd_dp in cas_issue
+     - Write CAS decided
    * - t + 1
-     - Line requested from the port's write buffer (wbuf_rd_o, port and
-       slot) and write completion with OKAY to the port (wr_cpl_o[0])
+     - Write CAS in the issue register copies of vd_dp and vd_dfi. Line
+       requested from the port's write buffer (wbuf_rd_o, port and slot) and
+       write completion with OKAY to the port (wr_cpl_o[0])
    * - t + 2
      - Old line of an RMW write read from its RMW entry
    * - t + 3
@@ -221,10 +225,11 @@ from the decision cycle t of the CAS. The write pipeline is listed first.
      - Earliest cycle of the first data phase on the DFI, reached when
        tphy_wrlat + tphy_wrdata is 8 and the command is on phase 0
 
-vd_dfi places the wrdata_en and data phases of each write in a schedule when
-the command leaves the first stage of its pipeline, and pops the queue at the
-last data phase of a line. A phase that starts the next line in the cycle the
-previous one ends reads the entry behind the head.
+The issue register copy is the first stage of both pipelines, so taking the
+decision from it adds no cycle. vd_dfi places the wrdata_en and data phases
+of each write in a schedule while the command is in that stage, and pops the
+queue at the last data phase of a line. A phase that starts the next line in
+the cycle the previous one ends reads the entry behind the head.
 
 A read CAS pushes its tag (port, slot, RMW entry, bank address) into the
 64-entry return FIFO of vd_dp in cycle t + 1. vd_dfi drives rddata_en from its
@@ -253,7 +258,9 @@ listed below, with D the DFI cycle of the last data phase of the read.
 
 The first read after reset or after a recovery runs alone and sets the PHY
 latency that every later read must meet exactly, so a missing, late or extra
-phase is caught before any line moves on. RMW entries 0 to 7 belong to the
+phase is caught before any line moves on. It raises rd_block in the cycle
+after its decision, while it is in the issue register copy of vd_dfi, so no
+second read is decided in that cycle. RMW entries 0 to 7 belong to the
 hard ports and entries 8 to 15 are shared by soft requests. An RMW read
 with an uncorrectable or lost line reports rmw_done with its uncorrectable
 bit set, together with the withdrawal of its write on wr_cpl_o[1].
@@ -272,7 +279,10 @@ is enough on average. A write slot is freed once its line has both been read
 by vd_dp and completed, in either order, or has been withdrawn or rejected. A
 read slot is freed when its line is read out to the R channel. Completions
 reach the per-burst counters of a port one cycle after the event, which adds
-one cycle before a B response and before a read burst can start.
+one cycle before a B response and before a read burst can start. A read burst
+then waits one more cycle in a queue of two picked bursts, so the pick among
+the 32 trackers and the lookup of the burst's first slot fall in separate
+cycles.
 
 6 Maintenance
 =============
