@@ -153,16 +153,20 @@ module vd_soft
   // reserves a shared RMW entry as it is taken.
   localparam int unsigned PortWidth = $clog2(NumPorts);
 
-  // BUILD=min serves the pool in arrival order, so it takes first the lines
-  // that follow the line taken last without a bus turnaround or a row miss:
-  // same direction, and not another row of that line's bank. Two bursts then
-  // reach the pool in blocks of up to AheadLines lines. Each port counts the
-  // lines taken from other ports while its line waits, and a port whose
-  // count reached AheadLines goes first. The count runs on req_valid_i, not
-  // on pickable, so that a partial write kept out by full RMW entries still
-  // goes first once an entry frees.
+  // The pool takes first the lines that follow the line taken last without
+  // a bus turnaround or a row miss: same direction, and not another row of
+  // the bank of the last line taken in their bank group. Of these, a line in
+  // another bank group than the last line goes first, so that BUILD=min,
+  // which serves the pool in arrival order, can issue at tCCD_S. Right after
+  // such a line the pool waits a cycle before it takes any other line,
+  // because a write burst brings its next line every other cycle. Each port
+  // counts the lines taken from other ports while its line waits, and a
+  // port whose count reached AheadLines goes first. The count runs on
+  // req_valid_i, not on pickable, so that a partial write kept out by full
+  // RMW entries still goes first once an entry frees.
   localparam int unsigned AheadLines = 16;
   localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
+  localparam int unsigned NumGroups = 2 ** $bits(bg_t);
 
   logic ins_valid_q;
   soft_line_t ins_line_q, ins_line_d;
@@ -172,6 +176,8 @@ module vd_soft
   logic  [ NumPorts-1:0]                 pickable;
   logic  [ NumPorts-1:0]                 grant;
   logic  [ NumPorts-1:0]                 follows;
+  logic  [ NumPorts-1:0]                 spread;
+  logic                                  spread_taken_q;
   logic  [ NumPorts-1:0]                 offer;
   logic  [ NumPorts-1:0]                 due;
   logic  [ NumPorts-1:0]                 counting;
@@ -180,8 +186,9 @@ module vd_soft
   logic                                  last_write_q;
   rank_t                                 last_rank_q;
   bg_t                                   last_bg_q;
-  ba_t                                   last_ba_q;
-  row_t                                  last_row_q;
+  rank_t [NumGroups-1:0]                 group_rank_q;
+  ba_t   [NumGroups-1:0]                 group_ba_q;
+  row_t  [NumGroups-1:0]                 group_row_q;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -194,14 +201,16 @@ module vd_soft
     for (int p = 0; p < NumPorts; p++) begin
       logic bank_hit;
       pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
-      bank_hit    = (req_i[p].rank == last_rank_q) && (req_i[p].bg == last_bg_q)
-                 && (req_i[p].ba == last_ba_q);
+      bank_hit    = (req_i[p].rank == group_rank_q[req_i[p].bg])
+                 && (req_i[p].ba == group_ba_q[req_i[p].bg]);
       follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
-                 && !(bank_hit && req_i[p].row != last_row_q);
+                 && !(bank_hit && req_i[p].row != group_row_q[req_i[p].bg]);
+      spread[p] = follows[p] && !(req_i[p].rank == last_rank_q && req_i[p].bg == last_bg_q);
       due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
-    if (SoftReorder) offer = pickable;
-    else if (due != '0) offer = due;
+    if (due != '0) offer = due;
+    else if (spread != '0) offer = spread;
+    else if (spread_taken_q) offer = '0;
     else if (follows != '0) offer = follows;
     else offer = pickable;
 
@@ -249,33 +258,37 @@ module vd_soft
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ins_valid_q  <= 1'b0;
-      last_port_q  <= '0;
-      wait_q       <= '0;
-      rmw_busy_q   <= '0;
-      last_write_q <= 1'b0;
-      last_rank_q  <= '0;
-      last_bg_q    <= '0;
-      last_ba_q    <= '0;
-      last_row_q   <= '0;
+      ins_valid_q    <= 1'b0;
+      last_port_q    <= '0;
+      wait_q         <= '0;
+      rmw_busy_q     <= '0;
+      spread_taken_q <= 1'b0;
+      last_write_q   <= 1'b0;
+      last_rank_q    <= '0;
+      last_bg_q      <= '0;
+      group_rank_q   <= '0;
+      group_ba_q     <= '0;
+      group_row_q    <= '0;
     end else begin
-      ins_valid_q <= (grant != '0);
-      rmw_busy_q  <= rmw_busy_d;
+      ins_valid_q    <= (grant != '0);
+      rmw_busy_q     <= rmw_busy_d;
+      spread_taken_q <= ((grant & spread) != '0);
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
       end
 
       for (int p = 0; p < NumPorts; p++) begin
-        if (SoftReorder || grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
+        if (grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
         else if (counting[p]) wait_q[p] <= wait_q[p] + AheadWidth'(1);
       end
 
       if (grant != '0) begin
-        last_write_q <= ins_line_d.write;
-        last_rank_q  <= ins_line_d.rank;
-        last_bg_q    <= ins_line_d.bg;
-        last_ba_q    <= ins_line_d.ba;
-        last_row_q   <= ins_line_d.row;
+        last_write_q                <= ins_line_d.write;
+        last_rank_q                 <= ins_line_d.rank;
+        last_bg_q                   <= ins_line_d.bg;
+        group_rank_q[ins_line_d.bg] <= ins_line_d.rank;
+        group_ba_q[ins_line_d.bg]   <= ins_line_d.ba;
+        group_row_q[ins_line_d.bg]  <= ins_line_d.row;
       end
     end
   end
@@ -317,6 +330,8 @@ module vd_soft
   pool_vec_t                  cas_ok;
   pool_vec_t                  pa_ok;
   pool_vec_t  [PoolDepth-1:0] beats;
+  logic       [ NumRanks-1:0] lead_valid;
+  bg_t        [ NumRanks-1:0] lead_bg;
 
   vd_soft_pool u_pool (
     .clk_i           (clk_i),
@@ -331,6 +346,8 @@ module vd_soft
     .ins_hit_i       (ins_hit),
     .ins_wait_i      (ins_wait),
     .cas_prev_i      (cas_prev_q),
+    .lead_valid_i    (lead_valid),
+    .lead_bg_i       (lead_bg),
     .pa_prev_i       (pa_prev_q),
     .act_wait_i      (act_wait),
     .rmw_done_i      (rmw_done_i),
@@ -575,6 +592,14 @@ module vd_soft
     end
   end
 
+  // The first CAS offered now is the one the candidates chosen now follow
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      lead_valid[r] = soft_cas_o[r][0].valid;
+      lead_bg[r]    = soft_cas_o[r][0].bg;
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       busy_o[r] = (ins_valid_q && ins_line_q.rank == rank_t'(r)) || ((valid & rank_is[r]) != '0);
@@ -632,16 +657,20 @@ module vd_soft
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  if (!SoftReorder) begin : g_intake_check
-    `VD_ASSERT(a_follow_first,
-               due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i, rst_ni)
-    `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
-    `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
+  `VD_ASSERT(a_follow_first, due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_spread_first, due == '0 && spread != '0 && grant != '0 |-> (grant & spread) != '0,
+             clk_i, rst_ni)
+  `VD_ASSERT(a_wait_after_spread,
+             grant != '0 && (grant & (due | spread)) == '0 |-> !spread_taken_q, clk_i, rst_ni)
+  `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
+  `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
+  `VD_COVER(c_spread_wait, spread_taken_q && spread == '0 && due == '0 && pickable != '0, clk_i,
+            rst_ni)
 
-    for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
-      `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)),
-                 clk_i, rst_ni)
-    end
+  for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
+    `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)), clk_i,
+               rst_ni)
   end
 
   if (SoftReorder) begin : g_cover

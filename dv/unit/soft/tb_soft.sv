@@ -232,9 +232,12 @@ module tb_soft;
   real         util_burst;
   real         util_mixed;
 
-  // intake order: the port and line taken last, lines taken ahead of each
+  // intake order: the port and line taken last, the last line of each bank
+  // group, lines taken ahead of each port's line
   int unsigned intake_last;
   dram_req_t   intake_line;
+  dram_req_t   intake_group                      [       4];
+  bit          intake_spread;
   int unsigned intake_wait                       [NumPorts];
 
   // wait of each port's line, from the handshakes alone
@@ -770,17 +773,21 @@ module tb_soft;
     if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
   endtask
 
-  // Round-robin after the port taken last. BUILD=min takes first a line
-  // that has seen AheadLines lines of other ports taken while it waited, then
+  // Round-robin after the port taken last. The pool takes first a line that
+  // has seen AheadLines lines of other ports taken while it waited, then
   // lines that continue the direction of the last line and need no other row
-  // of its bank. Cycles in which a port offers a partial write are not
-  // predicted, because the shared RMW entries can make it unpickable, but the
-  // counts still follow every line taken.
+  // of the bank of the last line of their bank group, those in another bank
+  // group than the last line ahead of the rest. In the cycle after such a
+  // line no other line is taken. Cycles in which a port offers a partial
+  // write are not predicted, because the shared RMW entries can make it
+  // unpickable, but the counts still follow every line taken.
   task automatic check_order();
     int                granted;
     int                expected;
     bit                partial_offered;
+    bit                was_spread;
     bit [NumPorts-1:0] follows;
+    bit [NumPorts-1:0] spread;
     bit [NumPorts-1:0] passed;
     bit [NumPorts-1:0] due;
     bit [NumPorts-1:0] offer;
@@ -788,21 +795,26 @@ module tb_soft;
     expected        = -1;
     partial_offered = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      bit bank_hit;
+      bit        bank_hit;
+      dram_req_t group;
       if (req_valid[p] && req_ready[p]) granted = p;
       if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
       if (!req_valid[p]) intake_wait[p] = 0;
-      bank_hit = req[p].rank == intake_line.rank && req[p].bg == intake_line.bg &&
-          req[p].ba == intake_line.ba;
+      group = intake_group[req[p].bg];
+      bank_hit = req[p].rank == group.rank && req[p].ba == group.ba;
       follows[p] = req_valid[p] && req[p].write == intake_line.write &&
-          !(bank_hit && req[p].row != intake_line.row);
+          !(bank_hit && req[p].row != group.row);
+      spread[p] = follows[p] && !(req[p].rank == intake_line.rank && req[p].bg == intake_line.bg);
       due[p] = req_valid[p] && intake_wait[p] >= AheadLines;
     end
+    was_spread    = intake_spread;
+    intake_spread = (granted >= 0) && spread[granted];
     if (granted < 0) return;
 
     passed = req_valid & ~follows;
-    if (SoftReorder) offer = req_valid;
-    else if (due != '0) offer = due;
+    if (due != '0) offer = due;
+    else if (spread != '0) offer = spread;
+    else if (was_spread) offer = '0;
     else if (follows != '0) offer = follows;
     else offer = req_valid;
     for (int n = 1; n <= NumPorts && expected < 0; n++) begin
@@ -815,21 +827,22 @@ module tb_soft;
            "port %0d taken, port %0d expected after port %0d", granted, expected, intake_last));
     end
 
-    if (!SoftReorder && follows[granted] && passed != '0) n_kept_order++;
-    if (!SoftReorder && due[granted]) n_ahead_ends++;
+    if (follows[granted] && passed != '0) n_kept_order++;
+    if (due[granted]) n_ahead_ends++;
     for (int p = 0; p < NumPorts; p++) begin
-      if (SoftReorder || p == granted || !req_valid[p]) intake_wait[p] = 0;
+      if (p == granted || !req_valid[p]) intake_wait[p] = 0;
       else if (intake_wait[p] < AheadLines) intake_wait[p]++;
     end
-    intake_last = granted;
-    intake_line = req[granted];
+    intake_last                   = granted;
+    intake_line                   = req[granted];
+    intake_group[req[granted].bg] = req[granted];
     intake_log.push_back(granted);
   endtask
 
   // Lines of other ports taken while a port's line waits, against the bound
-  // of the BUILD=min intake. It holds for round-robin too. Only the
-  // handshakes and the bench's own count of partial writes in flight are
-  // used, not the intake rule.
+  // of the intake. Only the handshakes, the bench's own count of partial
+  // writes in flight and the held shared RMW entries of the DUT are used,
+  // not the intake rule.
   function automatic int unsigned wait_bound(input int unsigned p);
     int unsigned ports;
     ports = 0;
@@ -852,7 +865,7 @@ module tb_soft;
       for (int q = 0; q < NumPorts; q++) if (req_valid[q]) wait_ports[p][q] = 1'b1;
       if (granted >= 0 && granted != p) begin
         wait_ahead[p]++;
-        if (req[p].write && req[p].partial && rmw_full_left > 0) begin
+        if (req[p].write && req[p].partial && (rmw_full_left > 0 || u_dut.rmw_busy_q == '1)) begin
           wait_blocked[p]++;
           n_blocked++;
         end
@@ -1010,6 +1023,8 @@ module tb_soft;
     cycle         = 0;
     intake_last   = 0;
     intake_line   = '0;
+    intake_spread = 1'b0;
+    foreach (intake_group[g]) intake_group[g] = '0;
     rmw_full_left = 0;
     for (int p = 0; p < NumPorts; p++) begin
       intake_wait[p]  = 0;
@@ -1371,9 +1386,9 @@ module tb_soft;
 
   task automatic intake_phase();
     // Twelve reads of row 5 and twelve writes of row 9 in one bank
-    intake_case("two bursts", 12, 12, SoftReorder ? 23 : 1, 0);
+    intake_case("two bursts", 12, 12, 1, 0);
     // Twenty reads that follow each other and one write
-    intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
+    intake_case("ahead limit", 20, 1, 2, AheadLines + 1);
 
     // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
     // row 1: port 7 follows only after port 5
@@ -1485,7 +1500,7 @@ module tb_soft;
              n_kept_order, n_ahead_ends, AheadLines);
     $display("tb_soft: %0d line waits checked against the intake bound", n_waits);
     if (n_waits == 0) fail("no line wait checked");
-    if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
+    if (n_kept_order == 0 || n_ahead_ends == 0) begin
       fail("no line taken ahead of a waiting line, or no such run ended at its length");
     end
     if (util_burst < StreamFloor || util_mixed < StreamFloor) begin
