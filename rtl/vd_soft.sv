@@ -154,12 +154,15 @@ module vd_soft
   localparam int unsigned PortWidth = $clog2(NumPorts);
 
   // The pool takes first the lines that follow the line taken last without
-  // a bus turnaround or a row miss: same direction, and not another row of
-  // the bank of the last line taken in their bank group. Of these, a line in
-  // another bank group than the last line goes first, so that BUILD=min,
-  // which serves the pool in arrival order, can issue at tCCD_S. Right after
-  // such a line the pool waits a cycle before it takes any other line,
-  // because a write burst brings its next line every other cycle. Each port
+  // a bus turnaround or a row miss: same direction, and no clash, that is
+  // not another row of the bank of the last line taken in their bank group
+  // while that bank still has a line waiting. Of these, a line in another
+  // bank group than the last line goes first, so that BUILD=min, which
+  // serves the pool in arrival order, can issue at tCCD_S. Right after such
+  // a write, or a write that did not follow, the pool waits a cycle before
+  // it takes a line that does not spread, because a write burst brings its
+  // next line every other cycle. A line that clashes is taken only when due,
+  // so two bursts to two rows of one bank are not interleaved. Each port
   // counts the lines taken from other ports while its line waits, and a
   // port whose count reached AheadLines goes first. The count runs on
   // req_valid_i, not on pickable, so that a partial write kept out by full
@@ -177,7 +180,8 @@ module vd_soft
   logic  [ NumPorts-1:0]                 grant;
   logic  [ NumPorts-1:0]                 follows;
   logic  [ NumPorts-1:0]                 spread;
-  logic                                  spread_taken_q;
+  logic  [ NumPorts-1:0]                 clash;
+  logic                                  pause_q;
   logic  [ NumPorts-1:0]                 offer;
   logic  [ NumPorts-1:0]                 due;
   logic  [ NumPorts-1:0]                 counting;
@@ -189,6 +193,7 @@ module vd_soft
   rank_t [NumGroups-1:0]                 group_rank_q;
   ba_t   [NumGroups-1:0]                 group_ba_q;
   row_t  [NumGroups-1:0]                 group_row_q;
+  logic  [NumGroups-1:0]                 group_held;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -201,18 +206,18 @@ module vd_soft
     for (int p = 0; p < NumPorts; p++) begin
       logic bank_hit;
       pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
-      bank_hit    = (req_i[p].rank == group_rank_q[req_i[p].bg])
+      bank_hit    = group_held[req_i[p].bg] && (req_i[p].rank == group_rank_q[req_i[p].bg])
                  && (req_i[p].ba == group_ba_q[req_i[p].bg]);
-      follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
-                 && !(bank_hit && req_i[p].row != group_row_q[req_i[p].bg]);
+      clash[p] = bank_hit && (req_i[p].row != group_row_q[req_i[p].bg]);
+      follows[p] = pickable[p] && (req_i[p].write == last_write_q) && !clash[p];
       spread[p] = follows[p] && !(req_i[p].rank == last_rank_q && req_i[p].bg == last_bg_q);
       due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
     if (due != '0) offer = due;
     else if (spread != '0) offer = spread;
-    else if (spread_taken_q) offer = '0;
+    else if (pause_q) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = pickable;
+    else offer = pickable & ~clash;
 
     grant = '0;
     found = 1'b0;
@@ -258,21 +263,21 @@ module vd_soft
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ins_valid_q    <= 1'b0;
-      last_port_q    <= '0;
-      wait_q         <= '0;
-      rmw_busy_q     <= '0;
-      spread_taken_q <= 1'b0;
-      last_write_q   <= 1'b0;
-      last_rank_q    <= '0;
-      last_bg_q      <= '0;
-      group_rank_q   <= '0;
-      group_ba_q     <= '0;
-      group_row_q    <= '0;
+      ins_valid_q  <= 1'b0;
+      last_port_q  <= '0;
+      wait_q       <= '0;
+      rmw_busy_q   <= '0;
+      pause_q      <= 1'b0;
+      last_write_q <= 1'b0;
+      last_rank_q  <= '0;
+      last_bg_q    <= '0;
+      group_rank_q <= '0;
+      group_ba_q   <= '0;
+      group_row_q  <= '0;
     end else begin
-      ins_valid_q    <= (grant != '0);
-      rmw_busy_q     <= rmw_busy_d;
-      spread_taken_q <= ((grant & spread) != '0);
+      ins_valid_q <= (grant != '0);
+      rmw_busy_q  <= rmw_busy_d;
+      pause_q     <= ins_line_d.write && ((grant & (spread | ~follows)) != '0);
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
       end
@@ -369,6 +374,20 @@ module vd_soft
     .write_count_o   (write_count)
   );
 
+  // Banks of the last lines of each bank group that still hold a line
+  always_comb begin
+    for (int g = 0; g < NumGroups; g++) begin
+      group_held[g] = ins_valid_q && (ins_line_q.rank == group_rank_q[g])
+                   && (ins_line_q.bg == bg_t'(g)) && (ins_line_q.ba == group_ba_q[g]);
+      for (int i = 0; i < PoolDepth; i++) begin
+        if (valid[i] && (line[i].rank == group_rank_q[g]) && (line[i].bg == bg_t'(g))
+            && (line[i].ba == group_ba_q[g])) begin
+          group_held[g] = 1'b1;
+        end
+      end
+    end
+  end
+
   // ===========================================================================
   // Candidate choice
   // ===========================================================================
@@ -425,7 +444,8 @@ module vd_soft
     // The three oldest lines of each rank, in arrival order. A CAS follows
     // only the CAS of every older line, and never an RMW read, so the line
     // stays locked until its write. The second line may open another bank
-    // while the first waits for its CAS.
+    // while the first waits for its CAS, and the third a bank of neither
+    // when the second opens none.
     pool_vec_t rmw_read;
 
     always_comb begin
@@ -437,6 +457,9 @@ module vd_soft
         pool_vec_t second;
         pool_vec_t third;
         bank_t     head_bank;
+        bank_t     second_bank;
+        pool_vec_t second_pa;
+        pool_vec_t third_pa;
         logic      first_go;
         logic      second_go;
 
@@ -452,14 +475,20 @@ module vd_soft
         cas_sel[r][2] = second_go ? (third & cas_ok) : '0;
 
         head_bank     = '0;
+        second_bank   = '0;
         for (int i = 0; i < PoolDepth; i++) begin
           if (head[i]) head_bank = head_bank | {line[i].bg, line[i].ba};
+          if (second[i]) second_bank = second_bank | {line[i].bg, line[i].ba};
         end
         pa_sel[r][0] = head & pa_ok;
         for (int i = 0; i < PoolDepth; i++) begin
-          pa_sel[r][1][i] = second[i] && pa_ok[i] && (head != '0) &&
-                            ({line[i].bg, line[i].ba} != head_bank);
+          second_pa[i] = second[i] && pa_ok[i] && (head != '0) &&
+                         ({line[i].bg, line[i].ba} != head_bank);
+          third_pa[i]  = third[i] && pa_ok[i] && (head != '0) && (second != '0) &&
+                         ({line[i].bg, line[i].ba} != head_bank) &&
+                         ({line[i].bg, line[i].ba} != second_bank);
         end
+        pa_sel[r][1] = (second_pa != '0) ? second_pa : third_pa;
       end
     end
 
@@ -661,12 +690,13 @@ module vd_soft
              clk_i, rst_ni)
   `VD_ASSERT(a_spread_first, due == '0 && spread != '0 && grant != '0 |-> (grant & spread) != '0,
              clk_i, rst_ni)
-  `VD_ASSERT(a_wait_after_spread,
-             grant != '0 && (grant & (due | spread)) == '0 |-> !spread_taken_q, clk_i, rst_ni)
+  `VD_ASSERT(a_pause_spread_only, grant != '0 && (grant & (due | spread)) == '0 |-> !pause_q,
+             clk_i, rst_ni)
   `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
   `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
-  `VD_COVER(c_spread_wait, spread_taken_q && spread == '0 && due == '0 && pickable != '0, clk_i,
-            rst_ni)
+  `VD_ASSERT(a_clash_only_due, (grant & clash) == '0 || (grant & due) != '0, clk_i, rst_ni)
+  `VD_COVER(c_clash_held, clash != '0 && req_valid_i != '0 && grant == '0, clk_i, rst_ni)
+  `VD_COVER(c_intake_pause, pause_q && spread == '0 && due == '0 && pickable != '0, clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
     `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)), clk_i,

@@ -237,7 +237,7 @@ module tb_soft;
   int unsigned intake_last;
   dram_req_t   intake_line;
   dram_req_t   intake_group                      [       4];
-  bit          intake_spread;
+  bit          intake_pause;
   int unsigned intake_wait                       [NumPorts];
 
   // wait of each port's line, from the handshakes alone
@@ -776,18 +776,51 @@ module tb_soft;
   // Round-robin after the port taken last. The pool takes first a line that
   // has seen AheadLines lines of other ports taken while it waited, then
   // lines that continue the direction of the last line and need no other row
-  // of the bank of the last line of their bank group, those in another bank
-  // group than the last line ahead of the rest. In the cycle after such a
-  // line no other line is taken. Cycles in which a port offers a partial
+  // of the bank of the last line of their bank group while that bank has a
+  // line waiting, those in another bank group than the last line ahead of
+  // the rest. In the cycle after such a write, or after a write that did not
+  // follow, no other line is taken, and a line that needs another row of
+  // such a bank is taken only when due. Cycles in which a port offers a partial
   // write are not predicted, because the shared RMW entries can make it
   // unpickable, but the counts still follow every line taken.
+  //
+  // Whether a bank has a line waiting is read from the DUT's pool and
+  // intake register, as they stood in the cycle, because the CAS checks
+  // already cover their contents.
+  vd_soft_pkg::pool_vec_t                  seen_valid;
+  vd_soft_pkg::soft_line_t [PoolDepth-1:0] seen_line;
+  logic                                    seen_ins_valid;
+  vd_soft_pkg::soft_line_t                 seen_ins_line;
+
+  always @(negedge clk) begin
+    seen_valid     = u_dut.valid;
+    seen_line      = u_dut.line;
+    seen_ins_valid = u_dut.ins_valid_q;
+    seen_ins_line  = u_dut.ins_line_q;
+  end
+
+  function automatic bit group_waits(input dram_req_t group);
+    if (seen_ins_valid && seen_ins_line.rank == group.rank && seen_ins_line.bg == group.bg &&
+        seen_ins_line.ba == group.ba) begin
+      return 1'b1;
+    end
+    for (int i = 0; i < PoolDepth; i++) begin
+      if (seen_valid[i] && seen_line[i].rank == group.rank && seen_line[i].bg == group.bg &&
+          seen_line[i].ba == group.ba) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   task automatic check_order();
     int                granted;
     int                expected;
     bit                partial_offered;
-    bit                was_spread;
+    bit                was_pause;
     bit [NumPorts-1:0] follows;
     bit [NumPorts-1:0] spread;
+    bit [NumPorts-1:0] clash;
     bit [NumPorts-1:0] passed;
     bit [NumPorts-1:0] due;
     bit [NumPorts-1:0] offer;
@@ -800,23 +833,23 @@ module tb_soft;
       if (req_valid[p] && req_ready[p]) granted = p;
       if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
       if (!req_valid[p]) intake_wait[p] = 0;
-      group = intake_group[req[p].bg];
-      bank_hit = req[p].rank == group.rank && req[p].ba == group.ba;
-      follows[p] = req_valid[p] && req[p].write == intake_line.write &&
-          !(bank_hit && req[p].row != group.row);
-      spread[p] = follows[p] && !(req[p].rank == intake_line.rank && req[p].bg == intake_line.bg);
-      due[p] = req_valid[p] && intake_wait[p] >= AheadLines;
+      group      = intake_group[req[p].bg];
+      bank_hit   = group_waits(group) && req[p].rank == group.rank && req[p].ba == group.ba;
+      clash[p]   = bank_hit && req[p].row != group.row;
+      follows[p] = req_valid[p] && req[p].write == intake_line.write && !clash[p];
+      spread[p]  = follows[p] && !(req[p].rank == intake_line.rank && req[p].bg == intake_line.bg);
+      due[p]     = req_valid[p] && intake_wait[p] >= AheadLines;
     end
-    was_spread    = intake_spread;
-    intake_spread = (granted >= 0) && spread[granted];
+    was_pause    = intake_pause;
+    intake_pause = (granted >= 0) && req[granted].write && (spread[granted] || !follows[granted]);
     if (granted < 0) return;
 
     passed = req_valid & ~follows;
     if (due != '0) offer = due;
     else if (spread != '0) offer = spread;
-    else if (was_spread) offer = '0;
+    else if (was_pause) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = req_valid;
+    else offer = req_valid & ~clash;
     for (int n = 1; n <= NumPorts && expected < 0; n++) begin
       int p;
       p = (int'(intake_last) + n) % NumPorts;
@@ -1018,12 +1051,12 @@ module tb_soft;
         view_pa[r][k]  = '0;
       end
     end
-    prev_cas      = '0;
-    prev_pa       = '0;
-    cycle         = 0;
-    intake_last   = 0;
-    intake_line   = '0;
-    intake_spread = 1'b0;
+    prev_cas     = '0;
+    prev_pa      = '0;
+    cycle        = 0;
+    intake_last  = 0;
+    intake_line  = '0;
+    intake_pause = 1'b0;
     foreach (intake_group[g]) intake_group[g] = '0;
     rmw_full_left = 0;
     for (int p = 0; p < NumPorts; p++) begin
@@ -1043,7 +1076,7 @@ module tb_soft;
     int unsigned waited;
     traffic_on = 1'b0;
     waited     = 0;
-    while ((inflight.size() > 0 || busy != '0) && waited < DrainLimit) begin
+    while ((inflight.size() > 0 || busy != '0 || req_valid != '0) && waited < DrainLimit) begin
       @(posedge clk);
       waited++;
     end
@@ -1282,7 +1315,8 @@ module tb_soft;
   endfunction
 
   task automatic intake_case(input string name, input int unsigned reads, input int unsigned writes,
-                             input int unsigned want_switches, input int unsigned want_write_at);
+                             input bit clash, input int unsigned want_switches,
+                             input int unsigned want_write_at);
     int unsigned waited;
     int unsigned switches;
     int          write_at;
@@ -1291,12 +1325,33 @@ module tb_soft;
     soft_stall = 1'b1;
     intake_log.delete();
     for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
-    for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
+    for (int unsigned i = 0; i < writes; i++) begin
+      dram_req_t w;
+      w = port_line(7, 1'b1, 9, i);
+      if (!clash) w.ba = 2'd1;
+      port_script[7].push_back(w);
+    end
 
+    // With the reads held in the pool, writes to another row of their bank
+    // must wait at their port until the reads have left
     waited = 0;
     while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
       @(posedge clk);
       waited++;
+    end
+    if (clash) begin
+      if (intake_log.size() != reads) begin
+        fail($sformatf(
+             "%s: %0d lines taken with the reads held, wanted %0d", name, intake_log.size(), reads
+             ));
+      end
+      @(negedge clk);
+      soft_stall = 1'b0;
+      waited     = 0;
+      while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
+        @(posedge clk);
+        waited++;
+      end
     end
     switches = 0;
     write_at = -1;
@@ -1385,10 +1440,12 @@ module tb_soft;
   endtask
 
   task automatic intake_phase();
-    // Twelve reads of row 5 and twelve writes of row 9 in one bank
-    intake_case("two bursts", 12, 12, 1, 0);
+    // Twelve reads of row 5 in bank 0/0 and twelve writes of row 9 in bank
+    // 0/1, then in bank 0/0
+    intake_case("two bursts", 12, 12, 1'b0, 1, 0);
+    intake_case("two rows of one bank", 12, 12, 1'b1, 1, 13);
     // Twenty reads that follow each other and one write
-    intake_case("ahead limit", 20, 1, 2, AheadLines + 1);
+    intake_case("ahead limit", 20, 1, 1'b0, 2, AheadLines + 1);
 
     // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
     // row 1: port 7 follows only after port 5
