@@ -161,12 +161,13 @@ module vd_soft
   // serves the pool in arrival order, can issue at tCCD_S. Right after such
   // a write, or a write that did not follow, the pool waits a cycle before
   // it takes a line that does not spread, because a write burst brings its
-  // next line every other cycle. A line that clashes is taken only when due,
-  // so two bursts to two rows of one bank are not interleaved. Each port
-  // counts the lines taken from other ports while its line waits, and a
-  // port whose count reached AheadLines goes first. The count runs on
-  // req_valid_i, not on pickable, so that a partial write kept out by full
-  // RMW entries still goes first once an entry frees.
+  // next line every other cycle. BUILD=min takes a line that clashes with
+  // the line of another port only when due, so that two bursts to two rows
+  // of one bank are not interleaved. Each port counts the lines taken from
+  // other ports while its line waits, and a port whose count reached
+  // AheadLines goes first. The count runs on req_valid_i, not on pickable, so that a
+  // partial write kept out by full RMW entries still goes first once an
+  // entry frees.
   localparam int unsigned AheadLines = 16;
   localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
   localparam int unsigned NumGroups = 2 ** $bits(bg_t);
@@ -181,6 +182,7 @@ module vd_soft
   logic  [ NumPorts-1:0]                 follows;
   logic  [ NumPorts-1:0]                 spread;
   logic  [ NumPorts-1:0]                 clash;
+  logic  [ NumPorts-1:0]                 hold_clash;
   logic                                  pause_q;
   logic  [ NumPorts-1:0]                 offer;
   logic  [ NumPorts-1:0]                 due;
@@ -193,6 +195,7 @@ module vd_soft
   rank_t [NumGroups-1:0]                 group_rank_q;
   ba_t   [NumGroups-1:0]                 group_ba_q;
   row_t  [NumGroups-1:0]                 group_row_q;
+  logic  [NumGroups-1:0][ PortWidth-1:0] group_port_q;
   logic  [NumGroups-1:0]                 group_held;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
@@ -209,6 +212,7 @@ module vd_soft
       bank_hit    = group_held[req_i[p].bg] && (req_i[p].rank == group_rank_q[req_i[p].bg])
                  && (req_i[p].ba == group_ba_q[req_i[p].bg]);
       clash[p] = bank_hit && (req_i[p].row != group_row_q[req_i[p].bg]);
+      hold_clash[p] = !SoftReorder && clash[p] && (group_port_q[req_i[p].bg] != PortWidth'(p));
       follows[p] = pickable[p] && (req_i[p].write == last_write_q) && !clash[p];
       spread[p] = follows[p] && !(req_i[p].rank == last_rank_q && req_i[p].bg == last_bg_q);
       due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
@@ -217,7 +221,7 @@ module vd_soft
     else if (spread != '0) offer = spread;
     else if (pause_q) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = pickable & ~clash;
+    else offer = pickable & ~hold_clash;
 
     grant = '0;
     found = 1'b0;
@@ -274,6 +278,7 @@ module vd_soft
       group_rank_q <= '0;
       group_ba_q   <= '0;
       group_row_q  <= '0;
+      group_port_q <= '0;
     end else begin
       ins_valid_q <= (grant != '0);
       rmw_busy_q  <= rmw_busy_d;
@@ -294,6 +299,7 @@ module vd_soft
         group_rank_q[ins_line_d.bg] <= ins_line_d.rank;
         group_ba_q[ins_line_d.bg]   <= ins_line_d.ba;
         group_row_q[ins_line_d.bg]  <= ins_line_d.row;
+        group_port_q[ins_line_d.bg] <= PortWidth'(ins_line_d.port);
       end
     end
   end
@@ -694,8 +700,8 @@ module vd_soft
              clk_i, rst_ni)
   `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
   `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
-  `VD_ASSERT(a_clash_only_due, (grant & clash) == '0 || (grant & due) != '0, clk_i, rst_ni)
-  `VD_COVER(c_clash_held, clash != '0 && req_valid_i != '0 && grant == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_clash_held, (grant & hold_clash) == '0 || (grant & due) != '0, clk_i, rst_ni)
+  `VD_COVER(c_clash_held, hold_clash != '0 && grant == '0, clk_i, rst_ni)
   `VD_COVER(c_intake_pause, pause_q && spread == '0 && due == '0 && pickable != '0, clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_count_check

@@ -237,6 +237,7 @@ module tb_soft;
   int unsigned intake_last;
   dram_req_t   intake_line;
   dram_req_t   intake_group                      [       4];
+  int unsigned intake_group_port                 [       4];
   bit          intake_pause;
   int unsigned intake_wait                       [NumPorts];
 
@@ -779,8 +780,9 @@ module tb_soft;
   // of the bank of the last line of their bank group while that bank has a
   // line waiting, those in another bank group than the last line ahead of
   // the rest. In the cycle after such a write, or after a write that did not
-  // follow, no other line is taken, and a line that needs another row of
-  // such a bank is taken only when due. Cycles in which a port offers a partial
+  // follow, no other line is taken. BUILD=min takes a line that needs
+  // another row of such a bank, whose last line came from another port,
+  // only when due. Cycles in which a port offers a partial
   // write are not predicted, because the shared RMW entries can make it
   // unpickable, but the counts still follow every line taken.
   //
@@ -821,6 +823,7 @@ module tb_soft;
     bit [NumPorts-1:0] follows;
     bit [NumPorts-1:0] spread;
     bit [NumPorts-1:0] clash;
+    bit [NumPorts-1:0] hold;
     bit [NumPorts-1:0] passed;
     bit [NumPorts-1:0] due;
     bit [NumPorts-1:0] offer;
@@ -836,6 +839,7 @@ module tb_soft;
       group      = intake_group[req[p].bg];
       bank_hit   = group_waits(group) && req[p].rank == group.rank && req[p].ba == group.ba;
       clash[p]   = bank_hit && req[p].row != group.row;
+      hold[p]    = !SoftReorder && clash[p] && intake_group_port[req[p].bg] != p;
       follows[p] = req_valid[p] && req[p].write == intake_line.write && !clash[p];
       spread[p]  = follows[p] && !(req[p].rank == intake_line.rank && req[p].bg == intake_line.bg);
       due[p]     = req_valid[p] && intake_wait[p] >= AheadLines;
@@ -849,7 +853,7 @@ module tb_soft;
     else if (spread != '0) offer = spread;
     else if (was_pause) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = req_valid & ~clash;
+    else offer = req_valid & ~hold;
     for (int n = 1; n <= NumPorts && expected < 0; n++) begin
       int p;
       p = (int'(intake_last) + n) % NumPorts;
@@ -866,9 +870,10 @@ module tb_soft;
       if (p == granted || !req_valid[p]) intake_wait[p] = 0;
       else if (intake_wait[p] < AheadLines) intake_wait[p]++;
     end
-    intake_last                   = granted;
-    intake_line                   = req[granted];
-    intake_group[req[granted].bg] = req[granted];
+    intake_last                        = granted;
+    intake_line                        = req[granted];
+    intake_group[req[granted].bg]      = req[granted];
+    intake_group_port[req[granted].bg] = granted;
     intake_log.push_back(granted);
   endtask
 
@@ -1058,6 +1063,7 @@ module tb_soft;
     intake_line  = '0;
     intake_pause = 1'b0;
     foreach (intake_group[g]) intake_group[g] = '0;
+    foreach (intake_group_port[g]) intake_group_port[g] = 0;
     rmw_full_left = 0;
     for (int p = 0; p < NumPorts; p++) begin
       intake_wait[p]  = 0;
@@ -1315,7 +1321,7 @@ module tb_soft;
   endfunction
 
   task automatic intake_case(input string name, input int unsigned reads, input int unsigned writes,
-                             input bit clash, input int unsigned want_switches,
+                             input int unsigned want_held, input int unsigned want_switches,
                              input int unsigned want_write_at);
     int unsigned waited;
     int unsigned switches;
@@ -1325,24 +1331,23 @@ module tb_soft;
     soft_stall = 1'b1;
     intake_log.delete();
     for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
-    for (int unsigned i = 0; i < writes; i++) begin
-      dram_req_t w;
-      w = port_line(7, 1'b1, 9, i);
-      if (!clash) w.ba = 2'd1;
-      port_script[7].push_back(w);
-    end
+    for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
 
-    // With the reads held in the pool, writes to another row of their bank
-    // must wait at their port until the reads have left
+    // BUILD=min holds writes to another row of the reads' bank at their port
+    // while the reads wait in the stalled pool
     waited = 0;
-    while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
+    while (intake_log.size() < reads + writes && waited < (want_held > 0 ? 200 : DirectedLimit))
+    begin
       @(posedge clk);
       waited++;
     end
-    if (clash) begin
-      if (intake_log.size() != reads) begin
+    if (want_held > 0) begin
+      if (intake_log.size() != want_held) begin
         fail($sformatf(
-             "%s: %0d lines taken with the reads held, wanted %0d", name, intake_log.size(), reads
+             "%s: %0d lines taken while the pool was stalled, wanted %0d",
+             name,
+             intake_log.size(),
+             want_held
              ));
       end
       @(negedge clk);
@@ -1440,12 +1445,13 @@ module tb_soft;
   endtask
 
   task automatic intake_phase();
-    // Twelve reads of row 5 in bank 0/0 and twelve writes of row 9 in bank
-    // 0/1, then in bank 0/0
-    intake_case("two bursts", 12, 12, 1'b0, 1, 0);
-    intake_case("two rows of one bank", 12, 12, 1'b1, 1, 13);
-    // Twenty reads that follow each other and one write
-    intake_case("ahead limit", 20, 1, 1'b0, 2, AheadLines + 1);
+    // Twelve reads of row 5 and twelve writes of row 9 in one bank. BUILD=min
+    // takes the writes once the stall ends.
+    intake_case("two bursts", 12, 12, SoftReorder ? 0 : 12, 1, 0);
+    // Twenty reads that follow each other and one write. In BUILD=min the
+    // last four reads need another row than the write, so they wait for the
+    // stall to end.
+    intake_case("ahead limit", 20, 1, SoftReorder ? 0 : AheadLines + 1, 2, AheadLines + 1);
 
     // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
     // row 1: port 7 follows only after port 5
