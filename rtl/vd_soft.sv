@@ -183,6 +183,8 @@ module vd_soft
   logic  [ NumPorts-1:0]                 spread;
   logic  [ NumPorts-1:0]                 clash;
   logic  [ NumPorts-1:0]                 hold_clash;
+  logic                                  roomy_q;
+  logic                                  ordered;
   logic                                  pause_q;
   logic  [ NumPorts-1:0]                 offer;
   logic  [ NumPorts-1:0]                 due;
@@ -217,7 +219,8 @@ module vd_soft
       spread[p] = follows[p] && !(req_i[p].rank == last_rank_q && req_i[p].bg == last_bg_q);
       due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
-    if (due != '0) offer = due;
+    if (!ordered) offer = pickable;
+    else if (due != '0) offer = due;
     else if (spread != '0) offer = spread;
     else if (pause_q) offer = '0;
     else if (follows != '0) offer = follows;
@@ -379,6 +382,16 @@ module vd_soft
     .writes_waiting_o(writes_waiting),
     .write_count_o   (write_count)
   );
+
+  // The full build keeps plain round-robin while the pool is more than half
+  // full, because a backlog is better served by the reordering than by the
+  // intake order
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) roomy_q <= 1'b1;
+    else roomy_q <= ($countones(valid) <= PoolDepth / 2);
+  end
+
+  assign ordered = !SoftReorder || roomy_q;
 
   // Banks of the last lines of each bank group that still hold a line
   always_comb begin
@@ -672,7 +685,8 @@ module vd_soft
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
   `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
-  `VD_ASSERT(a_due_first, due != '0 && grant != '0 |-> (grant & due) != '0, clk_i, rst_ni)
+  `VD_ASSERT(a_due_first, ordered && due != '0 && grant != '0 |-> (grant & due) != '0, clk_i,
+             rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_wait_check
     `VD_ASSERT(a_wait_bounded, wait_q[p] <= AheadWidth'(AheadLines), clk_i, rst_ni)
@@ -692,12 +706,14 @@ module vd_soft
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  `VD_ASSERT(a_follow_first, due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0,
+  `VD_ASSERT(a_follow_first,
+             ordered && due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0,
              clk_i, rst_ni)
-  `VD_ASSERT(a_spread_first, due == '0 && spread != '0 && grant != '0 |-> (grant & spread) != '0,
-             clk_i, rst_ni)
-  `VD_ASSERT(a_pause_spread_only, grant != '0 && (grant & (due | spread)) == '0 |-> !pause_q,
-             clk_i, rst_ni)
+  `VD_ASSERT(a_spread_first,
+             ordered && due == '0 && spread != '0 && grant != '0 |-> (grant & spread) != '0, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_pause_spread_only,
+             ordered && grant != '0 && (grant & (due | spread)) == '0 |-> !pause_q, clk_i, rst_ni)
   `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
   `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
   `VD_ASSERT(a_clash_held, (grant & hold_clash) == '0 || (grant & due) != '0, clk_i, rst_ni)

@@ -786,15 +786,18 @@ module tb_soft;
   // write are not predicted, because the shared RMW entries can make it
   // unpickable, but the counts still follow every line taken.
   //
-  // Whether a bank has a line waiting is read from the DUT's pool and
-  // intake register, as they stood in the cycle, because the CAS checks
-  // already cover their contents.
+  // The full build takes plain round-robin while its pool held more than
+  // half its entries in the previous cycle. Whether a bank has a line
+  // waiting and how full the pool is are read from the DUT's pool and intake
+  // register, because the CAS checks already cover their contents.
   vd_soft_pkg::pool_vec_t                  seen_valid;
+  vd_soft_pkg::pool_vec_t                  seen_before;
   vd_soft_pkg::soft_line_t [PoolDepth-1:0] seen_line;
   logic                                    seen_ins_valid;
   vd_soft_pkg::soft_line_t                 seen_ins_line;
 
   always @(negedge clk) begin
+    seen_before    = seen_valid;
     seen_valid     = u_dut.valid;
     seen_line      = u_dut.line;
     seen_ins_valid = u_dut.ins_valid_q;
@@ -849,7 +852,8 @@ module tb_soft;
     if (granted < 0) return;
 
     passed = req_valid & ~follows;
-    if (due != '0) offer = due;
+    if (SoftReorder && $countones(seen_before) > PoolDepth / 2) offer = req_valid;
+    else if (due != '0) offer = due;
     else if (spread != '0) offer = spread;
     else if (was_pause) offer = '0;
     else if (follows != '0) offer = follows;
