@@ -165,9 +165,9 @@ module vd_soft
   // the line of another port only when due, so that two bursts to two rows
   // of one bank are not interleaved. Each port counts the lines taken from
   // other ports while its line waits, and a port whose count reached
-  // AheadLines goes first. The count runs on req_valid_i, not on pickable, so that a
-  // partial write kept out by full RMW entries still goes first once an
-  // entry frees.
+  // AheadLines goes first. The count runs on req_valid_i, not on pickable,
+  // so that a partial write kept out by full RMW entries still goes first
+  // once an entry frees.
   localparam int unsigned AheadLines = 16;
   localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
   localparam int unsigned NumGroups = 2 ** $bits(bg_t);
