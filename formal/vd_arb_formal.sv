@@ -219,13 +219,15 @@ module vd_arb_formal
     .maint_i    (maint),
     .hold_i     ('0),
     .scrub_i    ('0),
-    .maint_ack_o(maint_ack),
     .rd_block_i (1'b0),
-    .cas_issue_o(cas_issue),
-    .pa_issue_o (pa_issue),
     .cas_count_o(),
     .issued_o   ()
   );
+
+  // Decisions in the cycle they are made, which the unit keeps inside
+  assign cas_issue = u_arb.cas_issue;
+  assign pa_issue  = u_arb.pa_issue;
+  assign maint_ack = u_arb.maint_ack;
 
   vd_arb_props #(
     .TimeWidth(8),

@@ -20,17 +20,14 @@ module vd_arb
     /* verilator lint_on SYNCASYNCNET */
     input vd_reg_pkg::cfg_t cfg_i,
 
-    input  cand_t      [Requestors-1:0]      hard_i,
-    input  cand_t      [     Ranks-1:0][1:0] soft_cas_i,
-    input  cand_t      [     Ranks-1:0][1:0] soft_pa_i,
-    input  maint_req_t [     Ranks-1:0]      maint_i,
-    input  logic       [     Ranks-1:0]      hold_i,
-    input  logic       [     Ranks-1:0]      scrub_i,
-    output logic       [     Ranks-1:0]      maint_ack_o,
-    input  logic                             rd_block_i,
+    input cand_t      [Requestors-1:0]      hard_i,
+    input cand_t      [     Ranks-1:0][1:0] soft_cas_i,
+    input cand_t      [     Ranks-1:0][1:0] soft_pa_i,
+    input maint_req_t [     Ranks-1:0]      maint_i,
+    input logic       [     Ranks-1:0]      hold_i,
+    input logic       [     Ranks-1:0]      scrub_i,
+    input logic                             rd_block_i,
 
-    output issue_t cas_issue_o,
-    output issue_t pa_issue_o,
     output issue_t cas_count_o,  // CAS decision of the previous cycle, counter fields only
 
     output issued_t [NumIssueCopies-1:0] issued_o
@@ -86,7 +83,8 @@ module vd_arb
   } prev_t;
 
   issue_t cas_issue, pa_issue;
-  effect_tab_t effect;
+  logic        [Ranks-1:0] maint_ack;
+  effect_tab_t             effect;
 
   // The decision by rank: what each rank offers, and one-hot grant and phase
   issue_t [Ranks-1:0] cas_offer, pa_offer;
@@ -789,12 +787,10 @@ module vd_arb
     end
 
     for (int r = 0; r < Ranks; r++) begin
-      maint_ack_o[r] = pa_go && pa_maint[r] && (pa_rank == rank_idx_t'(r));
+      maint_ack[r] = pa_go && pa_maint[r] && (pa_rank == rank_idx_t'(r));
     end
   end
 
-  assign cas_issue_o = cas_issue;
-  assign pa_issue_o  = pa_issue;
 
   // ===========================================================================
   // Issue register
@@ -810,7 +806,7 @@ module vd_arb
       if (!rst_ni) begin
         issued_q <= '0;
       end else begin
-        issued_q <= '{cas: cas_issue, pa: pa_issue, ack: NumRanks'(maint_ack_o)};
+        issued_q <= '{cas: cas_issue, pa: pa_issue, ack: NumRanks'(maint_ack)};
       end
     end
 
@@ -898,13 +894,13 @@ module vd_arb
   `VD_ASSERT(a_scrub_src, !(cas_issue.valid && cas_issue.src == SrcScrub) || cas_issue.tag.scrub,
              clk_i, rst_ni)
   `VD_ASSERT(a_rd_block, !(cas_issue.valid && cas_issue.cmd == CmdRd && rd_block_i), clk_i, rst_ni)
-  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack_o, clk_i, rst_ni)
+  `VD_ASSERT_ONEHOT0(a_maint_ack_onehot, maint_ack, clk_i, rst_ni)
   // The slot still holds a request in the cycle after its acknowledge, and
   // only the wait after a command of the rank keeps it from a second one
-  `VD_ASSERT(a_maint_ack_once, (maint_ack_o & issued_o[CopyPwr].ack) == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_maint_ack_once, (maint_ack & issued_o[CopyPwr].ack) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_hard_cas_rank, !cas_issue.valid || cas_rank_ok, clk_i, rst_ni)
-  `VD_ASSERT_KNOWN(a_cas_known, cas_issue_o.valid, clk_i, rst_ni)
-  `VD_ASSERT_KNOWN(a_pa_known, pa_issue_o.valid, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_cas_known, cas_issue.valid, clk_i, rst_ni)
+  `VD_ASSERT_KNOWN(a_pa_known, pa_issue.valid, clk_i, rst_ni)
   `VD_ASSERT(a_cas_head_held, !cas_issue.valid || cas_head_held, clk_i, rst_ni)
   `VD_ASSERT(a_pa_head_held, !pa_issue.valid || pa_head_held, clk_i, rst_ni)
   `VD_ASSERT(a_no_double_cas, !(cas_issue.valid && cas_again), clk_i, rst_ni)

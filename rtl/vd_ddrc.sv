@@ -63,10 +63,6 @@ module vd_ddrc
   logic             [                           NumRanks-1:0] csr_hold;
   logic             [                           NumRanks-1:0] csr_hold_next;
   logic             [                           NumRanks-1:0] csr_ack;
-  // Read from the issue register copies only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic             [                           NumRanks-1:0] maint_ack;
-  /* verilator lint_on UNUSEDSIGNAL */
   logic                                                       dram_reset_n;
   logic                                                       csr_reset_n;
   logic                                                       dram_ready;
@@ -81,12 +77,8 @@ module vd_ddrc
   ecc_log_t                                                   ecc_log;
   logic                                                       rd_sync_loss;
   lat_event_t                                                 lat_event;
-  issue_t                                                     cas_issue;
-  issue_t                                                     pa_issue;
   issue_t                                                     cas_count;
-  /* verilator lint_off UNUSEDSIGNAL */
   issued_t          [                     NumIssueCopies-1:0] issued;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   vd_csr u_csr (
     .pclk_i        (pclk_i),
@@ -443,10 +435,7 @@ module vd_ddrc
     .maint_i    (pwr_maint),
     .hold_i     (pwr_hold),
     .scrub_i    (scrub_mode),
-    .maint_ack_o(maint_ack),
     .rd_block_i (rd_block),
-    .cas_issue_o(cas_issue),
-    .pa_issue_o (pa_issue),
     .cas_count_o(cas_count),
     .issued_o   (issued)
   );
@@ -517,8 +506,9 @@ module vd_ddrc
   assign drained = (&port_idle) && !(|hard_busy) && !(|soft_busy) && dp_idle && ref_idle;
 
   `VD_ASSERT_KNOWN(a_irq_known, irq_o, clk_i, rst_core_n)
-  `VD_ASSERT(a_hard_cas_on_hard_rank,
-             !(cas_issue.valid && cas_issue.src == SrcHard) || cfg.rank_hard[cas_issue.rank],
-             clk_i, rst_core_n)
+  `VD_ASSERT(
+      a_hard_cas_on_hard_rank,
+      !(issued[CopyHcmd].cas.valid && issued[CopyHcmd].cas.src == SrcHard) || cfg.rank_hard[issued[CopyHcmd].cas.rank],
+      clk_i, rst_core_n)
 
 endmodule

@@ -49,13 +49,15 @@ module tb_arb;
     .maint_i    (maint),
     .hold_i     (hold),
     .scrub_i    (scrub),
-    .maint_ack_o(maint_ack),
     .rd_block_i (rd_block),
-    .cas_issue_o(cas_issue),
-    .pa_issue_o (pa_issue),
     .cas_count_o(),
     .issued_o   (issued)
   );
+
+  // Decisions in the cycle they are made, which the unit keeps inside
+  assign cas_issue = u_dut.cas_issue;
+  assign pa_issue  = u_dut.pa_issue;
+  assign maint_ack = u_dut.maint_ack;
 
 
   // Scheduling properties, shared with the formal proof

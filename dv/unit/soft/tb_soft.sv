@@ -154,13 +154,15 @@ module tb_soft;
     .maint_i    (maint),
     .hold_i     (arb_hold),
     .scrub_i    ('0),
-    .maint_ack_o(maint_ack),
     .rd_block_i (1'b0),
-    .cas_issue_o(arb_cas),
-    .pa_issue_o (arb_pa),
     .cas_count_o(),
     .issued_o   (arb_issued)
   );
+
+  // Decisions in the cycle they are made, which the unit keeps inside
+  assign arb_cas   = u_arb.cas_issue;
+  assign arb_pa    = u_arb.pa_issue;
+  assign maint_ack = u_arb.maint_ack;
 
   assign cas_issue = use_arb ? arb_cas : stub_cas;
   assign pa_issue  = use_arb ? arb_pa : stub_pa;
