@@ -251,12 +251,7 @@ module vd_pwr_rank
     end
   end
 
-  // Work seen from a register withdraws an own entry still in the request
-  // register, so a PDE is decided at most one cycle after the work arrives
-  logic withdraw;
-
-  assign withdraw = (req_src_q == ShownOwn) && !is_exit(req_q.cmd) && pending_i && !held;
-  assign maint_o  = (maint_ack_i || withdraw) ? '0 : req_q;
+  assign maint_o = maint_ack_i ? '0 : req_q;
 
   // ===========================================================================
   // Holds and acknowledges
