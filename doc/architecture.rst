@@ -178,21 +178,49 @@ the arbitration and a select. The stages are:
    before the grant and only ORed after it. The counters' values for the
    current cycle are the counters with that registered decision applied, so
    the late decision reaches only those few registers.
-4. A candidate that issued in the previous cycle, or whose bank was
-   precharged or activated in the previous cycle, is dropped and the second
-   candidate stands in, so a source can issue in consecutive cycles. A soft
-   candidate is known by its tag, which is compared with the tags of the
-   rank's two slots while the slots load. The decision cycle only selects
-   that result by the slot the rank's previous CAS came from.
+4. A candidate is dropped when it issued in the previous cycle, when its
+   bank was precharged or activated in either of the two previous cycles, or
+   when its rank took a maintenance command in either of them. The second
+   candidate then stands in, so a source can issue in consecutive cycles. A
+   CAS to another bank of the same rank is never dropped. A soft candidate is
+   known by its tag, which is compared with the tags of the rank's two slots
+   while the slots load. The decision cycle only selects that result by the
+   slot the rank's previous CAS came from.
 
-The decided commands (cas_issue and pa_issue) go to vd_hcmd, vd_soft, vd_dp,
-vd_pwr and vd_dfi. vd_dfi delays them by CmdDelay (3) cycles to the DFI,
-which gives the write data fetch time to meet the smallest write latency.
-vd_csr counts each CAS one cycle after its decision, from a register of its
-own in vd_arb that holds only the fields the counters read. vd_timing and
-vd_arb take the number of ranks, requestors per rank and counter width as
-parameters, so the same RTL runs in the formal proofs at four ranks, two
-requestors each and 3-bit counters.
+4.1 Issue stage
+---------------
+
+Only vd_timing and the arbiter's own state (turn, pointers, copies of the
+previous decision, level 3 queues) take the decision in the cycle it is
+made. Every other unit takes it a cycle later from the issue register, which
+holds the CAS, the PRE, ACT or maintenance command and the maintenance
+acknowledge of each rank. vd_arb keeps one copy of the register per consumer
+group (vd_hcmd, vd_soft, vd_dp with its scrubber, vd_ref, vd_pwr, vd_dfi),
+so the decision drives only these flops and no decision logic reaches across
+the die. The counters of vd_csr read a register of their own that holds only
+the fields they count.
+
+Each candidate source applies the command in its copy to what it offers as
+if the command were already in its state. vd_hcmd presents the command after
+the head of a requestor whose command is in the register, and its row lookup
+applies a PRE or PREA in the register. vd_soft and the scrubber drop an
+entry whose CAS is in the register and apply its PRE, ACT or PREA to their
+bank state. The timing of what each source offers is therefore unchanged,
+and the two-cycle drop rule above is the net under a candidate that was
+registered before its source saw the decision.
+
+The maintenance request reaches the arbiter from a register per rank in
+vd_pwr. That register loads the request of the source with the acknowledge
+of the issue register already applied, and the acknowledge masks the copy it
+still holds, so an acknowledged request is never offered twice. A
+maintenance command decided in cycle c is acknowledged in c + 1, the next
+request of the rank reaches the arbiter in c + 2 and can be decided in c + 3.
+
+vd_dp and vd_dfi take their copies as the first stage of their pipelines, so
+CmdDelay stays 3 cycles and the write data fetch still meets the smallest
+write latency. vd_timing and vd_arb take the number of ranks, requestors per
+rank and counter width as parameters, so the same RTL runs in the formal
+proofs at four ranks, two requestors each and 3-bit counters.
 
 5 Data path
 ===========
