@@ -2174,80 +2174,6 @@ is about 65 of the 352 cycles on average, which caps the residency near
 81.5 percent. The target is therefore missed under this pattern in both
 builds.
 
-``target3_burst_bg`` posts the same bursts on a soft map with BG_POS 0,
-COL_POS 2, BA_POS 9 and ROW_POS 11, which firmware chooses for such bursts.
-Consecutive lines then go to the four bank groups in turn, and a burst takes
-four lines in one bank of each group. At 85 percent residency a period of 352
-cycles (1408 nCK) may be awake for at most 211 nCK. The parts of the awake
-time from PDX to PDE are given below for tim/ddr4_3200.svh.
-
-.. list-table:: Awake time of a pair of 1 KiB bursts on the spread map
-   :header-rows: 1
-   :widths: 50 15 35
-
-   * - Part
-     - nCK
-     - Applies
-   * - tXP, PDX to the first command
-     - 10
-     - Always
-   * - tRCD, ACT to the first CAS
-     - 22
-     - Rows of the bursts not open
-   * - 31 x tCCD_S, first to last of the 32 CAS commands
-     - 124
-     - Always
-   * - tRTW - tCCD_S, read burst followed by the write burst
-     - 4
-     - One read and one write burst
-   * - tRDPDEN, last RD to PDE
-     - 27
-     - Last CAS a read
-   * - tWRPDEN, last WR to PDE
-     - 48
-     - Last CAS a write
-
-The sums are compared below with the mean awake time per period that the
-test measured, in nCK, over the periods of each kind.
-
-.. list-table:: Awake time per period, budget and measurement
-   :header-rows: 1
-   :widths: 28 24 24 24
-
-   * - Pair
-     - Budget, rows open / closed
-     - Full build, open / closed
-     - BUILD=min, open / closed
-   * - Two reads
-     - 161 / 183
-     - 163 / 207
-     - 163 / 265
-   * - Two writes
-     - 182 / 204
-     - 188 / 241
-     - 188 / 293
-   * - A read and a write
-     - 186 / 208
-     - 244 / 259
-     - 236 / 289
-
-The directions are drawn at random, so the mean budget is 179 nCK per period
-when every burst finds its rows open and 201 nCK when none does. Refresh
-adds about 24 nCK per period (44 nCK for a slot with REF, 720 nCK for a slot
-with REF and ZQCS, which holds the rank awake through tRFC and tZQCS, one
-slot in four). The budget is therefore 203 to 225 nCK, a residency of 85.6 to
-84.0 percent, and leaves between 8 nCK and -14 nCK of margin per period.
-Under this pattern the target can be met only when most bursts find their
-rows open. The test measures 81.1 percent in the full build and 78.4 percent
-in BUILD=min. The measurement falls short of the budget for three reasons. A
-read and a write burst lose 50 to 60 nCK because the single RAM port of a
-port's write buffer lets the data fetch of each WR block the store of the
-burst's last lines, which reach the pool about 12 cycles late. BUILD=min opens
-at most two banks at a time, those of the oldest line and of one of the next
-two, so the ACT commands of two bursts are spread over their first CAS
-commands. A burst that arrives during a slot with ZQCS waits for the end of
-tZQCS awake.
-
 13.1 Data register loads
 ------------------------
 
@@ -2996,51 +2922,14 @@ BUILD=min serves each soft rank in arrival order from the same pool
 ---------
 
 The address maps of the soft ports offer their lines to the pool, which
-takes at most one line per cycle. A line is taken only when the pool has a
-free entry for it besides the line taken in the previous cycle. A partial
-write is taken only when one of the shared RMW entries 8 to 15 is free, and
-it holds that entry until its write is decided or withdrawn, so soft partial
-writes cannot delay a hard one. A line that is not taken waits
+takes at most one line per cycle, round-robin over the soft ports with a line
+waiting, starting after the port it took last. BUILD=min narrows the ports it
+chooses from (section 16.4). A line is taken only when the
+pool has a free entry for it besides the line taken in the previous cycle. A
+partial write is taken only when one of the shared RMW entries 8 to 15 is
+free, and it holds that entry until its write is decided or withdrawn, so
+soft partial writes cannot delay a hard one. A line that is not taken waits
 at its map and does not stop the other soft ports.
-
-The pool takes first the lines that follow the line it took last. A waiting
-line clashes when it needs another row in the bank of the last line taken in
-its own bank group while a line of that bank waits in the pool or its intake
-register. A line follows when it has the same direction as the last line and
-does not clash. A following line in another bank group than the last line,
-or of another rank, spreads. Each cycle the pool chooses among the ports
-whose line is due, if any, then among those whose line spreads, then among
-those whose line follows, and then among all waiting ports, round-robin in
-each case, starting after the port it took last. In the cycle after it took
-a write that spreads or does not follow, it takes only a due line or a line
-that spreads, because a write burst brings its next line every other cycle.
-Two bursts posted together therefore reach the pool by direction, with their
-lines interleaved over the bank groups. BUILD=min narrows the last choice
-(section 16.4). The full build takes this order only while the pool held 16
-lines or fewer in the previous cycle. With more it chooses round-robin among
-all waiting ports, because a backlog is served better by the order of
-section 16.3 than by the order of arrival.
-
-Each soft port counts the lines taken from other ports while its line waits,
-up to 16. The count runs whether or not the line can be taken, and it is
-cleared when the port's line is taken. A line whose count has reached 16 is
-due. A waiting line is therefore taken after at most
-
-::
-
-   16 + max(N - 2, 0) + max(N - 1, 1) * B
-
-lines of other ports, where N is the number of soft ports with a line
-during its wait and B is the number of lines taken while it could not be
-taken itself (a partial write while RMW entries 8 to 15 are all held). The
-16 lines count up to its due point and the N - 2 lines are the other due
-lines that round-robin places ahead of it. A line taken while it cannot be
-taken can move the round-robin pointer past it, so each such line can add
-N - 2 more. With B = 0 at most 16 + (N - 2) lines go ahead, and with two soft
-ports at most 16 + B, which makes the line the 17th when B = 0. Cycles in
-which the pool takes no line do not count. The counts and the last lines
-taken are kept through a commit, which changes only which line goes first
-afterwards.
 
 An entry leaves the pool when its CAS is decided, or for a partial write when
 its write is decided or its RMW read is found uncorrectable or lost (section
@@ -3111,19 +3000,14 @@ steps leave equal.
    * - 2
      - The write of a partial write whose old line is stored goes next.
    * - 3
-     - A line in another bank group than the reference CAS goes first, so
-       consecutive CAS commands meet tCCD_S. The reference is the rank's
-       first CAS candidate of the cycle, and the rank's CAS decided in the
-       previous cycle when it offers none.
+     - A line in another bank group than the rank's CAS decided in the
+       previous cycle goes first, so consecutive CAS commands meet tCCD_S.
    * - 4
      - The higher QoS level goes first.
    * - 5
      - The older line goes first.
 
-Candidates are chosen a cycle before they are offered, so the line chosen in
-a cycle follows the CAS decided in that cycle, which is the first candidate
-when it issues. Row hits go first because only a line whose row is open can
-offer a CAS. A
+Row hits go first because only a line whose row is open can offer a CAS. A
 PRE is offered only when no line that hits the open row of its bank can go on,
 where a younger hit counts only while the line asking for the PRE is not
 aged.
@@ -3164,20 +3048,39 @@ BUILD=min uses the same pool without reordering. The CAS commands of each
 soft rank are decided in the order in which its lines reached the pool, and
 no CAS of a younger line is decided between the RMW read and the write of a
 partial write. The second oldest line of a rank may open its row while the
-oldest waits, when the two are in different banks. When the second line
-opens none, the third oldest may open its row, when it is in a bank of
-neither older line. The SOFT register has no effect.
+oldest waits, when the two are in different banks. The SOFT register has no
+effect.
 
-Because the pool is served in arrival order, the intake order of section
-16.1 is the order of the CAS commands of a rank. Lines that spread are taken
-first, so two bursts posted together in the same direction are served with
-each CAS in another bank group than the one before, at tCCD_S. A line that
-clashes is left out of the last choice of section 16.1 when the last line
-taken in its bank group came from another port, so it is taken only when due
-or once that bank has no line waiting. Two bursts to two rows of one bank are
-therefore served one after the other, with one PRE and ACT per bank between
-them. Accesses to one line keep the order in which they
-reach the pool, so section 16.5 applies unchanged.
+Because the pool is served in arrival order, BUILD=min takes first the
+lines that follow the line it took last. A waiting line follows when it has
+the same direction and does not need another row in the bank of that line.
+The pool chooses round-robin among the ports whose line follows, and among
+all waiting ports only when no line follows. Two bursts posted together then
+reach the pool in blocks of up to 16 lines, not line by line with a
+turnaround or a row miss between lines.
+
+Each soft port counts the lines taken from other ports while its line waits,
+up to 16. The count runs whether or not the line can be taken, and it is
+cleared when the port's line is taken. A line whose count has reached 16 is
+due, and while any line is due the pool chooses round-robin among the due
+lines only. A waiting line is therefore taken after at most
+
+::
+
+   16 + max(N - 2, 0) + max(N - 1, 1) * B
+
+lines of other ports, where N is the number of soft ports with a line
+during its wait and B is the number of lines taken while it could not be
+taken itself (a partial write while RMW entries 8 to 15 are all held). The
+16 lines count up to its due point and the N - 2 lines are the other due
+lines that round-robin places ahead of it. A line taken while it cannot be
+taken can move the round-robin pointer past it, so each such line can add
+N - 2 more. With B = 0 at most 16 + (N - 2) lines go ahead, and with two soft
+ports at most 16 + B, which makes the line the 17th when B = 0. Cycles in
+which the pool takes no line do not count. The counts and the last line
+taken are kept through a commit, which changes only which line goes first
+afterwards. Accesses to one line keep the order in which they reach the
+pool, so section 16.5 applies unchanged.
 
 16.5 Ordering at the ports
 --------------------------

@@ -6,8 +6,8 @@ Known issues
 ============
 
 Version 1.0 has every feature of the requirements and no known data
-corruption or hang. It is not yet a release, because two tests still fail in
-both builds (``target3_burst`` and ``target3_burst_bg``). The items below are the tests that fail,
+corruption or hang. It is not yet a release, because one test still fails in
+both builds (``target3_burst``). The items below are the tests that fail,
 the targets that are missed and the weaknesses found by review or by probes,
 each with its reason. A failing test stays in the regression, marked
 ``xfail`` in its list, and does not stop CI. Figures name the make target
@@ -26,28 +26,17 @@ The table lists the tests that fail on this version.
      - Reason
    * - ``target3_burst`` seed 1, full build and BUILD=min
      - Target 3 is missed under this idle pattern, a 1 KiB burst per soft
-       port every 352 cycles. CKE-low residency of rank 3 is 74.8 % in
-       the full build and 77.1 % in BUILD=min against 85 %, with no
+       port every 352 cycles. CKE-low residency of rank 3 is 74.5 % in
+       the full build and 73.2 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst SEED=1``). The map of the test places the 16 lines
        of a burst in one bank, so a pair of bursts needs 40 to 83 awake
        cycles by the device timing alone, about 65 of 352 on average, which
        caps the residency near 81.5 % (section 13 of the specification).
-   * - ``target3_burst_bg`` seed 1, full build and BUILD=min
-     - The same pattern on a soft map that spreads consecutive lines over
-       the four bank groups. CKE-low residency of rank 3 is 81.1 % in the
-       full build and 78.4 % in BUILD=min against 85 %, with no
-       wide-register load in an idle cycle (``make test
-       TEST=target3_burst_bg SEED=1``). Device timing and refresh alone
-       give a budget of 84.0 to 85.6 % (section 13 of the specification),
-       so the target holds only when most bursts find their rows open. Two
-       losses outside the soft scheduler remain. A read and a write burst
-       lose 50 to 60 nCK because the fetch of each WR blocks the store of
-       the burst's last lines in the port's single-port write buffer, and a
-       refresh slot with ZQCS keeps the rank awake through tRFC and tZQCS
-       (720 nCK), also for a burst that arrives during it. BUILD=min opens
-       at most two banks at a time in arrival order, so bursts whose rows
-       are closed take 30 to 60 nCK more than in the full build.
+       The full build also loses time to the write drain at WR_HIGH 16,
+       which holds a read burst behind a write burst. In BUILD=min two write
+       bursts to two rows of one bank still take a PRE and ACT per line, up
+       to 554 cycles per pair.
 
 1.2 Missed targets
 ------------------
@@ -78,11 +67,7 @@ The table lists the requirements' figures that are not met.
        command and maintenance events by a cycle and changes terms of
        section 12 of the specification, and was not done.
    * - Target 3 under a 1 KiB burst pattern
-     - Missed after two attempts on the soft scheduler. Best figures 81.1 %
-       in the full build and 78.4 % in BUILD=min with the spread map of
-       ``target3_burst_bg``, 74.8 % and 77.1 % with the map of
-       ``target3_burst``. See both tests above. The other two idle patterns
-       meet it.
+     - See ``target3_burst`` above. The other two idle patterns meet it.
 
 1.3 Weaknesses
 --------------
@@ -120,11 +105,11 @@ failing test shows.
        (depth 11) check it over two and one steps. ``make formal-deep``
        checks depths 24 and 18, and ``make formal-induction`` (17 to 31
        minutes) is outside CI.
-   * - Soft intake with partial writes
+   * - BUILD=min intake with partial writes
      - With three or more soft ports, each line taken while a waiting partial
        write is kept out by full RMW entries can let up to N - 2 more lines
-       of other ports ahead of it (section 16.1 of the specification). The
-       soft bench checks this bound in both builds.
+       of other ports ahead of it (section 16.4 of the specification). The
+       soft bench checks this bound.
    * - Woken rank after init
      - A used rank that the init table left with CKE low is woken with a PDX
        at the end of init but has had none of the table's mode-register

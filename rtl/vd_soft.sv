@@ -145,24 +145,16 @@ module vd_soft
   // reserves a shared RMW entry as it is taken.
   localparam int unsigned PortWidth = $clog2(NumPorts);
 
-  // The pool takes first the lines that follow the line taken last without
-  // a bus turnaround or a row miss: same direction, and no clash, that is
-  // not another row of the bank of the last line taken in their bank group
-  // while that bank still has a line waiting. Of these, a line in another
-  // bank group than the last line goes first, so that BUILD=min, which
-  // serves the pool in arrival order, can issue at tCCD_S. Right after such
-  // a write, or a write that did not follow, the pool waits a cycle before
-  // it takes a line that does not spread, because a write burst brings its
-  // next line every other cycle. BUILD=min takes a line that clashes with
-  // the line of another port only when due, so that two bursts to two rows
-  // of one bank are not interleaved. Each port counts the lines taken from
-  // other ports while its line waits, and a port whose count reached
-  // AheadLines goes first. The count runs on req_valid_i, not on pickable,
-  // so that a partial write kept out by full RMW entries still goes first
-  // once an entry frees.
+  // BUILD=min serves the pool in arrival order, so it takes first the lines
+  // that follow the line taken last without a bus turnaround or a row miss:
+  // same direction, and not another row of that line's bank. Two bursts then
+  // reach the pool in blocks of up to AheadLines lines. Each port counts the
+  // lines taken from other ports while its line waits, and a port whose
+  // count reached AheadLines goes first. The count runs on req_valid_i, not
+  // on pickable, so that a partial write kept out by full RMW entries still
+  // goes first once an entry frees.
   localparam int unsigned AheadLines = 16;
   localparam int unsigned AheadWidth = $clog2(AheadLines + 1);
-  localparam int unsigned NumGroups = 2 ** $bits(bg_t);
 
   logic ins_valid_q;
   soft_line_t ins_line_q, ins_line_d;
@@ -172,12 +164,6 @@ module vd_soft
   logic  [ NumPorts-1:0]                 pickable;
   logic  [ NumPorts-1:0]                 grant;
   logic  [ NumPorts-1:0]                 follows;
-  logic  [ NumPorts-1:0]                 spread;
-  logic  [ NumPorts-1:0]                 clash;
-  logic  [ NumPorts-1:0]                 hold_clash;
-  logic                                  roomy_q;
-  logic                                  ordered;
-  logic                                  pause_q;
   logic  [ NumPorts-1:0]                 offer;
   logic  [ NumPorts-1:0]                 due;
   logic  [ NumPorts-1:0]                 counting;
@@ -186,11 +172,8 @@ module vd_soft
   logic                                  last_write_q;
   rank_t                                 last_rank_q;
   bg_t                                   last_bg_q;
-  rank_t [NumGroups-1:0]                 group_rank_q;
-  ba_t   [NumGroups-1:0]                 group_ba_q;
-  row_t  [NumGroups-1:0]                 group_row_q;
-  logic  [NumGroups-1:0][ PortWidth-1:0] group_port_q;
-  logic  [NumGroups-1:0]                 group_held;
+  ba_t                                   last_ba_q;
+  row_t                                  last_row_q;
   shared_vec_t rmw_busy_q, rmw_busy_d;
   shared_vec_t rmw_alloc;
   shared_vec_t rmw_free;
@@ -203,20 +186,16 @@ module vd_soft
     for (int p = 0; p < NumPorts; p++) begin
       logic bank_hit;
       pickable[p] = req_valid_i[p] && !(req_i[p].write && req_i[p].partial && (rmw_busy_q == '1));
-      bank_hit    = group_held[req_i[p].bg] && (req_i[p].rank == group_rank_q[req_i[p].bg])
-                 && (req_i[p].ba == group_ba_q[req_i[p].bg]);
-      clash[p] = bank_hit && (req_i[p].row != group_row_q[req_i[p].bg]);
-      hold_clash[p] = !SoftReorder && clash[p] && (group_port_q[req_i[p].bg] != PortWidth'(p));
-      follows[p] = pickable[p] && (req_i[p].write == last_write_q) && !clash[p];
-      spread[p] = follows[p] && !(req_i[p].rank == last_rank_q && req_i[p].bg == last_bg_q);
+      bank_hit    = (req_i[p].rank == last_rank_q) && (req_i[p].bg == last_bg_q)
+                 && (req_i[p].ba == last_ba_q);
+      follows[p]  = pickable[p] && (req_i[p].write == last_write_q)
+                 && !(bank_hit && req_i[p].row != last_row_q);
       due[p] = pickable[p] && (wait_q[p] == AheadWidth'(AheadLines));
     end
-    if (!ordered) offer = pickable;
+    if (SoftReorder) offer = pickable;
     else if (due != '0) offer = due;
-    else if (spread != '0) offer = spread;
-    else if (pause_q) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = pickable & ~hold_clash;
+    else offer = pickable;
 
     grant = '0;
     found = 1'b0;
@@ -266,35 +245,29 @@ module vd_soft
       last_port_q  <= '0;
       wait_q       <= '0;
       rmw_busy_q   <= '0;
-      pause_q      <= 1'b0;
       last_write_q <= 1'b0;
       last_rank_q  <= '0;
       last_bg_q    <= '0;
-      group_rank_q <= '0;
-      group_ba_q   <= '0;
-      group_row_q  <= '0;
-      group_port_q <= '0;
+      last_ba_q    <= '0;
+      last_row_q   <= '0;
     end else begin
       ins_valid_q <= (grant != '0);
       rmw_busy_q  <= rmw_busy_d;
-      pause_q     <= ins_line_d.write && ((grant & (spread | ~follows)) != '0);
       for (int p = 0; p < NumPorts; p++) begin
         if (grant[p]) last_port_q <= PortWidth'(p);
       end
 
       for (int p = 0; p < NumPorts; p++) begin
-        if (grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
+        if (SoftReorder || grant[p] || !req_valid_i[p]) wait_q[p] <= '0;
         else if (counting[p]) wait_q[p] <= wait_q[p] + AheadWidth'(1);
       end
 
       if (grant != '0) begin
-        last_write_q                <= ins_line_d.write;
-        last_rank_q                 <= ins_line_d.rank;
-        last_bg_q                   <= ins_line_d.bg;
-        group_rank_q[ins_line_d.bg] <= ins_line_d.rank;
-        group_ba_q[ins_line_d.bg]   <= ins_line_d.ba;
-        group_row_q[ins_line_d.bg]  <= ins_line_d.row;
-        group_port_q[ins_line_d.bg] <= PortWidth'(ins_line_d.port);
+        last_write_q <= ins_line_d.write;
+        last_rank_q  <= ins_line_d.rank;
+        last_bg_q    <= ins_line_d.bg;
+        last_ba_q    <= ins_line_d.ba;
+        last_row_q   <= ins_line_d.row;
       end
     end
   end
@@ -336,8 +309,6 @@ module vd_soft
   pool_vec_t                  cas_ok;
   pool_vec_t                  pa_ok;
   pool_vec_t  [PoolDepth-1:0] beats;
-  logic       [ NumRanks-1:0] lead_valid;
-  bg_t        [ NumRanks-1:0] lead_bg;
 
   vd_soft_pool u_pool (
     .clk_i           (clk_i),
@@ -352,8 +323,6 @@ module vd_soft
     .ins_hit_i       (ins_hit),
     .ins_wait_i      (ins_wait),
     .cas_prev_i      (cas_prev),
-    .lead_valid_i    (lead_valid),
-    .lead_bg_i       (lead_bg),
     .pa_prev_i       (pa_prev),
     .act_wait_i      (act_wait),
     .rmw_done_i      (rmw_done_i),
@@ -374,30 +343,6 @@ module vd_soft
     .writes_waiting_o(writes_waiting),
     .write_count_o   (write_count)
   );
-
-  // The full build keeps plain round-robin while the pool is more than half
-  // full, because a backlog is better served by the reordering than by the
-  // intake order
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) roomy_q <= 1'b1;
-    else roomy_q <= ($countones(valid) <= PoolDepth / 2);
-  end
-
-  assign ordered = !SoftReorder || roomy_q;
-
-  // Banks of the last lines of each bank group that still hold a line
-  always_comb begin
-    for (int g = 0; g < NumGroups; g++) begin
-      group_held[g] = ins_valid_q && (ins_line_q.rank == group_rank_q[g])
-                   && (ins_line_q.bg == bg_t'(g)) && (ins_line_q.ba == group_ba_q[g]);
-      for (int i = 0; i < PoolDepth; i++) begin
-        if (valid[i] && (line[i].rank == group_rank_q[g]) && (line[i].bg == bg_t'(g))
-            && (line[i].ba == group_ba_q[g])) begin
-          group_held[g] = 1'b1;
-        end
-      end
-    end
-  end
 
   // ===========================================================================
   // Candidate choice
@@ -455,8 +400,7 @@ module vd_soft
     // The three oldest lines of each rank, in arrival order. A CAS follows
     // only the CAS of every older line, and never an RMW read, so the line
     // stays locked until its write. The second line may open another bank
-    // while the first waits for its CAS, and the third a bank of neither
-    // when the second opens none.
+    // while the first waits for its CAS.
     pool_vec_t rmw_read;
 
     always_comb begin
@@ -468,9 +412,6 @@ module vd_soft
         pool_vec_t second;
         pool_vec_t third;
         bank_t     head_bank;
-        bank_t     second_bank;
-        pool_vec_t second_pa;
-        pool_vec_t third_pa;
         logic      first_go;
         logic      second_go;
 
@@ -486,20 +427,14 @@ module vd_soft
         cas_sel[r][2] = second_go ? (third & cas_ok) : '0;
 
         head_bank     = '0;
-        second_bank   = '0;
         for (int i = 0; i < PoolDepth; i++) begin
           if (head[i]) head_bank = head_bank | {line[i].bg, line[i].ba};
-          if (second[i]) second_bank = second_bank | {line[i].bg, line[i].ba};
         end
         pa_sel[r][0] = head & pa_ok;
         for (int i = 0; i < PoolDepth; i++) begin
-          second_pa[i] = second[i] && pa_ok[i] && (head != '0) &&
-                         ({line[i].bg, line[i].ba} != head_bank);
-          third_pa[i]  = third[i] && pa_ok[i] && (head != '0) && (second != '0) &&
-                         ({line[i].bg, line[i].ba} != head_bank) &&
-                         ({line[i].bg, line[i].ba} != second_bank);
+          pa_sel[r][1][i] = second[i] && pa_ok[i] && (head != '0) &&
+                            ({line[i].bg, line[i].ba} != head_bank);
         end
-        pa_sel[r][1] = (second_pa != '0) ? second_pa : third_pa;
       end
     end
 
@@ -634,14 +569,6 @@ module vd_soft
     end
   end
 
-  // The first CAS offered now is the one the candidates chosen now follow
-  always_comb begin
-    for (int r = 0; r < NumRanks; r++) begin
-      lead_valid[r] = soft_cas_o[r][0].valid;
-      lead_bg[r]    = soft_cas_o[r][0].bg;
-    end
-  end
-
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       busy_o[r] = (ins_valid_q && ins_line_q.rank == rank_t'(r)) || ((valid & rank_is[r]) != '0);
@@ -679,8 +606,7 @@ module vd_soft
       clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_ready_known, req_ready_o, clk_i, rst_ni)
   `VD_ASSERT(a_grant_offered, (grant & ~offer) == '0, clk_i, rst_ni)
-  `VD_ASSERT(a_due_first, ordered && due != '0 && grant != '0 |-> (grant & due) != '0, clk_i,
-             rst_ni)
+  `VD_ASSERT(a_due_first, due != '0 && grant != '0 |-> (grant & due) != '0, clk_i, rst_ni)
 
   for (genvar p = 0; p < NumPorts; p++) begin : g_wait_check
     `VD_ASSERT(a_wait_bounded, wait_q[p] <= AheadWidth'(AheadLines), clk_i, rst_ni)
@@ -736,23 +662,16 @@ module vd_soft
   // ===========================================================================
   // Cover points
   // ===========================================================================
-  `VD_ASSERT(a_follow_first,
-             ordered && due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0,
-             clk_i, rst_ni)
-  `VD_ASSERT(a_spread_first,
-             ordered && due == '0 && spread != '0 && grant != '0 |-> (grant & spread) != '0, clk_i,
-             rst_ni)
-  `VD_ASSERT(a_pause_spread_only,
-             ordered && grant != '0 && (grant & (due | spread)) == '0 |-> !pause_q, clk_i, rst_ni)
-  `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
-  `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
-  `VD_ASSERT(a_clash_held, (grant & hold_clash) == '0 || (grant & due) != '0, clk_i, rst_ni)
-  `VD_COVER(c_clash_held, hold_clash != '0 && grant == '0, clk_i, rst_ni)
-  `VD_COVER(c_intake_pause, pause_q && spread == '0 && due == '0 && pickable != '0, clk_i, rst_ni)
+  if (!SoftReorder) begin : g_intake_check
+    `VD_ASSERT(a_follow_first,
+               due == '0 && follows != '0 && grant != '0 |-> (grant & follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_line_passed, (grant & follows) != '0 && (pickable & ~follows) != '0, clk_i, rst_ni)
+    `VD_COVER(c_pass_limit, (grant & due) != '0, clk_i, rst_ni)
 
-  for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
-    `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)), clk_i,
-               rst_ni)
+    for (genvar p = 0; p < NumPorts; p++) begin : g_count_check
+      `VD_ASSERT(a_wait_counts, counting[p] |=> wait_q[p] == $past(wait_q[p] + AheadWidth'(1)),
+                 clk_i, rst_ni)
+    end
   end
 
   if (SoftReorder) begin : g_cover

@@ -25,12 +25,10 @@ module vd_soft_pool
     input rcd_t       ins_wait_i,
 
     // Commands decided in the previous cycle and RMW completions
-    input cas_prev_t                cas_prev_i,
-    input logic      [NumRanks-1:0] lead_valid_i,
-    input bg_t       [NumRanks-1:0] lead_bg_i,
-    input pa_prev_t                 pa_prev_i,
-    input rcd_t                     act_wait_i,
-    input rmw_done_t                rmw_done_i,
+    input cas_prev_t cas_prev_i,
+    input pa_prev_t  pa_prev_i,
+    input rcd_t      act_wait_i,
+    input rmw_done_t rmw_done_i,
 
     // Entries
     output pool_vec_t                   valid_o,
@@ -358,10 +356,7 @@ module vd_soft_pool
     // The bank group term makes the candidates alternate between groups, so
     // a second candidate standing in after a CAS meets tCCD_S rather than
     // tCCD_L. A run in one group could not go faster than every other cycle
-    // anyway. The candidates chosen now are offered in the next cycle, right
-    // after the CAS decided now, which is the rank's first CAS candidate of
-    // this cycle when it issues. Its bank group is therefore the reference,
-    // and the CAS of the previous cycle only for a rank offering none.
+    // anyway.
     //
     // The order without the bank group term is registered from the next
     // state, together with the pairs that the term may reorder (same rank,
@@ -400,12 +395,8 @@ module vd_soft_pool
     always_comb begin
       pool_vec_t other_group;
       for (int i = 0; i < PoolDepth; i++) begin
-        if (lead_valid_i[line_q[i].rank]) begin
-          other_group[i] = (lead_bg_i[line_q[i].rank] != line_q[i].bg);
-        end else begin
-          other_group[i] = !(cas_prev_i.valid && cas_prev_i.rank == line_q[i].rank &&
-                             cas_prev_i.bg == line_q[i].bg);
-        end
+        other_group[i] = !(cas_prev_i.valid && cas_prev_i.rank == line_q[i].rank &&
+                           cas_prev_i.bg == line_q[i].bg);
       end
       for (int i = 0; i < PoolDepth; i++) begin
         for (int j = 0; j < PoolDepth; j++) begin
@@ -479,7 +470,7 @@ module vd_soft_pool
     // Settings and fields that only the reordering build reads
     logic unused_settings;
     assign unused_settings = ^{age_limit_i, qos_tick_i, hold_write_i, hold_read_i, line_n,
-                               cas_prev_i.bg, lead_valid_i, lead_bg_i};
+                               cas_prev_i.bg};
 
   end
 

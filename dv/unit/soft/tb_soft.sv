@@ -252,13 +252,9 @@ module tb_soft;
   real         util_burst;
   real         util_mixed;
 
-  // intake order: the port and line taken last, the last line of each bank
-  // group, lines taken ahead of each port's line
+  // intake order: the port and line taken last, lines taken ahead of each
   int unsigned intake_last;
   dram_req_t   intake_line;
-  dram_req_t   intake_group                      [       4];
-  int unsigned intake_group_port                 [       4];
-  bit          intake_pause;
   int unsigned intake_wait                       [NumPorts];
 
   // wait of each port's line, from the handshakes alone
@@ -882,59 +878,17 @@ module tb_soft;
     if (!found) fail($sformatf("RMW completion %0d for no line", rmw_done.idx));
   endtask
 
-  // Round-robin after the port taken last. The pool takes first a line that
-  // has seen AheadLines lines of other ports taken while it waited, then
+  // Round-robin after the port taken last. BUILD=min takes first a line
+  // that has seen AheadLines lines of other ports taken while it waited, then
   // lines that continue the direction of the last line and need no other row
-  // of the bank of the last line of their bank group while that bank has a
-  // line waiting, those in another bank group than the last line ahead of
-  // the rest. In the cycle after such a write, or after a write that did not
-  // follow, no other line is taken. BUILD=min takes a line that needs
-  // another row of such a bank, whose last line came from another port,
-  // only when due. Cycles in which a port offers a partial
-  // write are not predicted, because the shared RMW entries can make it
-  // unpickable, but the counts still follow every line taken.
-  //
-  // The full build takes plain round-robin while its pool held more than
-  // half its entries in the previous cycle. Whether a bank has a line
-  // waiting and how full the pool is are read from the DUT's pool and intake
-  // register, because the CAS checks already cover their contents.
-  vd_soft_pkg::pool_vec_t                  seen_valid;
-  vd_soft_pkg::pool_vec_t                  seen_before;
-  vd_soft_pkg::soft_line_t [PoolDepth-1:0] seen_line;
-  logic                                    seen_ins_valid;
-  vd_soft_pkg::soft_line_t                 seen_ins_line;
-
-  always @(negedge clk) begin
-    seen_before    = seen_valid;
-    seen_valid     = u_dut.valid;
-    seen_line      = u_dut.line;
-    seen_ins_valid = u_dut.ins_valid_q;
-    seen_ins_line  = u_dut.ins_line_q;
-  end
-
-  function automatic bit group_waits(input dram_req_t group);
-    if (seen_ins_valid && seen_ins_line.rank == group.rank && seen_ins_line.bg == group.bg &&
-        seen_ins_line.ba == group.ba) begin
-      return 1'b1;
-    end
-    for (int i = 0; i < PoolDepth; i++) begin
-      if (seen_valid[i] && seen_line[i].rank == group.rank && seen_line[i].bg == group.bg &&
-          seen_line[i].ba == group.ba) begin
-        return 1'b1;
-      end
-    end
-    return 1'b0;
-  endfunction
-
+  // of its bank. Cycles in which a port offers a partial write are not
+  // predicted, because the shared RMW entries can make it unpickable, but the
+  // counts still follow every line taken.
   task automatic check_order();
     int                granted;
     int                expected;
     bit                partial_offered;
-    bit                was_pause;
     bit [NumPorts-1:0] follows;
-    bit [NumPorts-1:0] spread;
-    bit [NumPorts-1:0] clash;
-    bit [NumPorts-1:0] hold;
     bit [NumPorts-1:0] passed;
     bit [NumPorts-1:0] due;
     bit [NumPorts-1:0] offer;
@@ -942,30 +896,23 @@ module tb_soft;
     expected        = -1;
     partial_offered = 1'b0;
     for (int p = 0; p < NumPorts; p++) begin
-      bit        bank_hit;
-      dram_req_t group;
+      bit bank_hit;
       if (req_valid[p] && req_ready[p]) granted = p;
       if (req_valid[p] && req[p].write && req[p].partial) partial_offered = 1'b1;
       if (!req_valid[p]) intake_wait[p] = 0;
-      group      = intake_group[req[p].bg];
-      bank_hit   = group_waits(group) && req[p].rank == group.rank && req[p].ba == group.ba;
-      clash[p]   = bank_hit && req[p].row != group.row;
-      hold[p]    = !SoftReorder && clash[p] && intake_group_port[req[p].bg] != p;
-      follows[p] = req_valid[p] && req[p].write == intake_line.write && !clash[p];
-      spread[p]  = follows[p] && !(req[p].rank == intake_line.rank && req[p].bg == intake_line.bg);
-      due[p]     = req_valid[p] && intake_wait[p] >= AheadLines;
+      bank_hit = req[p].rank == intake_line.rank && req[p].bg == intake_line.bg &&
+          req[p].ba == intake_line.ba;
+      follows[p] = req_valid[p] && req[p].write == intake_line.write &&
+          !(bank_hit && req[p].row != intake_line.row);
+      due[p] = req_valid[p] && intake_wait[p] >= AheadLines;
     end
-    was_pause    = intake_pause;
-    intake_pause = (granted >= 0) && req[granted].write && (spread[granted] || !follows[granted]);
     if (granted < 0) return;
 
     passed = req_valid & ~follows;
-    if (SoftReorder && $countones(seen_before) > PoolDepth / 2) offer = req_valid;
+    if (SoftReorder) offer = req_valid;
     else if (due != '0) offer = due;
-    else if (spread != '0) offer = spread;
-    else if (was_pause) offer = '0;
     else if (follows != '0) offer = follows;
-    else offer = req_valid & ~hold;
+    else offer = req_valid;
     for (int n = 1; n <= NumPorts && expected < 0; n++) begin
       int p;
       p = (int'(intake_last) + n) % NumPorts;
@@ -976,23 +923,21 @@ module tb_soft;
            "port %0d taken, port %0d expected after port %0d", granted, expected, intake_last));
     end
 
-    if (follows[granted] && passed != '0) n_kept_order++;
-    if (due[granted]) n_ahead_ends++;
+    if (!SoftReorder && follows[granted] && passed != '0) n_kept_order++;
+    if (!SoftReorder && due[granted]) n_ahead_ends++;
     for (int p = 0; p < NumPorts; p++) begin
-      if (p == granted || !req_valid[p]) intake_wait[p] = 0;
+      if (SoftReorder || p == granted || !req_valid[p]) intake_wait[p] = 0;
       else if (intake_wait[p] < AheadLines) intake_wait[p]++;
     end
-    intake_last                        = granted;
-    intake_line                        = req[granted];
-    intake_group[req[granted].bg]      = req[granted];
-    intake_group_port[req[granted].bg] = granted;
+    intake_last = granted;
+    intake_line = req[granted];
     intake_log.push_back(granted);
   endtask
 
   // Lines of other ports taken while a port's line waits, against the bound
-  // of the intake. Only the handshakes, the bench's own count of partial
-  // writes in flight and the held shared RMW entries of the DUT are used,
-  // not the intake rule.
+  // of the BUILD=min intake. It holds for round-robin too. Only the
+  // handshakes and the bench's own count of partial writes in flight are
+  // used, not the intake rule.
   function automatic int unsigned wait_bound(input int unsigned p);
     int unsigned ports;
     ports = 0;
@@ -1015,7 +960,7 @@ module tb_soft;
       for (int q = 0; q < NumPorts; q++) if (req_valid[q]) wait_ports[p][q] = 1'b1;
       if (granted >= 0 && granted != p) begin
         wait_ahead[p]++;
-        if (req[p].write && req[p].partial && (rmw_full_left > 0 || u_dut.rmw_busy_q == '1)) begin
+        if (req[p].write && req[p].partial && rmw_full_left > 0) begin
           wait_blocked[p]++;
           n_blocked++;
         end
@@ -1169,14 +1114,11 @@ module tb_soft;
         view_pa[r][k]  = '0;
       end
     end
-    prev_cas     = '0;
-    prev_pa      = '0;
-    cycle        = 0;
-    intake_last  = 0;
-    intake_line  = '0;
-    intake_pause = 1'b0;
-    foreach (intake_group[g]) intake_group[g] = '0;
-    foreach (intake_group_port[g]) intake_group_port[g] = 0;
+    prev_cas      = '0;
+    prev_pa       = '0;
+    cycle         = 0;
+    intake_last   = 0;
+    intake_line   = '0;
     rmw_full_left = 0;
     for (int p = 0; p < NumPorts; p++) begin
       intake_wait[p]  = 0;
@@ -1196,7 +1138,7 @@ module tb_soft;
     int unsigned waited;
     traffic_on = 1'b0;
     waited     = 0;
-    while ((inflight.size() > 0 || busy != '0 || req_valid != '0) && waited < DrainLimit) begin
+    while ((inflight.size() > 0 || busy != '0) && waited < DrainLimit) begin
       @(posedge clk);
       waited++;
     end
@@ -1435,8 +1377,7 @@ module tb_soft;
   endfunction
 
   task automatic intake_case(input string name, input int unsigned reads, input int unsigned writes,
-                             input int unsigned want_held, input int unsigned want_switches,
-                             input int unsigned want_write_at);
+                             input int unsigned want_switches, input int unsigned want_write_at);
     int unsigned waited;
     int unsigned switches;
     int          write_at;
@@ -1447,30 +1388,10 @@ module tb_soft;
     for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
     for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
 
-    // BUILD=min holds writes to another row of the reads' bank at their port
-    // while the reads wait in the stalled pool
     waited = 0;
-    while (intake_log.size() < reads + writes && waited < (want_held > 0 ? 200 : DirectedLimit))
-    begin
+    while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
       @(posedge clk);
       waited++;
-    end
-    if (want_held > 0) begin
-      if (intake_log.size() != want_held) begin
-        fail($sformatf(
-             "%s: %0d lines taken while the pool was stalled, wanted %0d",
-             name,
-             intake_log.size(),
-             want_held
-             ));
-      end
-      @(negedge clk);
-      soft_stall = 1'b0;
-      waited     = 0;
-      while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
-        @(posedge clk);
-        waited++;
-      end
     end
     switches = 0;
     write_at = -1;
@@ -1559,13 +1480,10 @@ module tb_soft;
   endtask
 
   task automatic intake_phase();
-    // Twelve reads of row 5 and twelve writes of row 9 in one bank. BUILD=min
-    // takes the writes once the stall ends.
-    intake_case("two bursts", 12, 12, SoftReorder ? 0 : 12, 1, 0);
-    // Twenty reads that follow each other and one write. In BUILD=min the
-    // last four reads need another row than the write, so they wait for the
-    // stall to end.
-    intake_case("ahead limit", 20, 1, SoftReorder ? 0 : AheadLines + 1, 2, AheadLines + 1);
+    // Twelve reads of row 5 and twelve writes of row 9 in one bank
+    intake_case("two bursts", 12, 12, SoftReorder ? 23 : 1, 0);
+    // Twenty reads that follow each other and one write
+    intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
 
     // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
     // row 1: port 7 follows only after port 5
@@ -1743,7 +1661,7 @@ module tb_soft;
     $display("tb_soft: %0d offered candidates checked against the decided state", n_offers);
     if (n_offers == 0) fail("no offered candidate checked");
     if (n_waits == 0) fail("no line wait checked");
-    if (n_kept_order == 0 || n_ahead_ends == 0) begin
+    if (!SoftReorder && (n_kept_order == 0 || n_ahead_ends == 0)) begin
       fail("no line taken ahead of a waiting line, or no such run ended at its length");
     end
     if (util_burst < StreamFloor || util_mixed < StreamFloor) begin
