@@ -15,7 +15,8 @@ task automatic scrub_tests(input string name, output bit found);
     "scrub_fit_boundary":    test_scrub_fit_boundary();
     "ctrlupd_timeout":       test_ctrlupd_timeout();
     "refresh_close_request": test_refresh_close_request();
-    "target3_burst":         test_target3_burst();
+    "target3_burst":         test_target3_burst(1'b0);
+    "target3_burst_bg":      test_target3_burst(1'b1);
     "target3_single":        test_target3_single();
     "cke_low_traffic":       test_cke_low_traffic();
     "cke_low_commit_init":   test_cke_low_commit_init();
@@ -937,6 +938,10 @@ endtask
 // Both keep the soft rank settings, the warm-up and the measurement of
 // target3_idle. In target3_burst each soft port posts one 1 KiB INCR burst
 // every 352 cycles, so its data channel carries a beat in 32 of 352 cycles.
+// Map h3s1 places the 16 lines of such a burst in one bank. target3_burst_bg
+// posts the same bursts on a soft map with the bank group in the lowest line
+// offset bits, so a burst takes four lines in one bank of each bank group,
+// and each burst starts at line column 0 of a random bank and row.
 // In target3_single each soft port has one 64-byte access to a random line
 // at a time, read or write, and then stays idle nine times as long as the
 // access took from its post to its response.
@@ -981,20 +986,50 @@ task automatic target3_report(string pattern, real open_share[2]);
   test_check(load_share <= 0.10, $sformatf("idle-cycle load share %0.3f above 0.10", load_share));
 endtask
 
-task automatic test_target3_burst();
+// Soft line offset of target3_burst_bg: bg, col[6:0], ba, row
+function automatic void target3_spread_map(ref cfg_t cfg);
+  cfg.soft_map.bg_pos  = 6'd0;
+  cfg.soft_map.col_pos = 6'd2;
+  cfg.soft_map.ba_pos  = 6'd9;
+  cfg.soft_map.row_pos = 6'd11;
+endfunction
+
+// Burst start of a port: one bank of each bank group on the spread map
+function automatic addr_t target3_burst_start(int unsigned port, bit spread, int unsigned bank,
+                                              int unsigned row);
+  if (spread) return soft_cell(port, 0, 0, bank, row, 0);
+  return soft_cell(port, 0, bank % 4, bank / 4, row, 0);
+endfunction
+
+task automatic test_target3_burst(bit spread);
   /*verilator no_inline_task*/
   cfg_t            cfg;
   soft_region_t    region;
   longint unsigned busy      [2];
   longint unsigned start;
   real             open_share[2];
+  string           pattern;
 
   cfg = target3_cfg();
+  if (spread) target3_spread_map(cfg);
+  pattern = spread ? "burst_bg" : "burst";
   start_watchdog(200000);
   bring_up(cfg);
   region = '{selects: 1, banks: 4, rows: 2, cols: 16};
-  soft_preload(6, region);
-  soft_preload(7, region);
+  if (spread) begin
+    for (int unsigned p = 6; p < 8; p++) begin
+      for (int unsigned b = 0; b < region.banks; b++) begin
+        for (int unsigned r = 0; r < region.rows; r++) begin
+          soft_write(p, 8'hF0, target3_burst_start(p, 1'b1, b, r), 8'd31, 3'd5, BurstIncr, 1'b0,
+                     4'd0);
+        end
+      end
+      axi_wait(p, 200000);
+    end
+  end else begin
+    soft_preload(6, region);
+    soft_preload(7, region);
+  end
 
   busy  = '{0, 0};
   start = now_cycle + T3Warmup;
@@ -1008,7 +1043,7 @@ task automatic test_target3_burst();
       int unsigned bank;
       addr_t       addr;
       bank = $urandom_range(region.banks - 1);
-      addr = soft_cell(6 + p, 0, bank % 4, bank / 4, $urandom_range(region.rows - 1), 0);
+      addr = target3_burst_start(6 + p, spread, bank, $urandom_range(region.rows - 1));
       if ($urandom_range(1) == 0)
         soft_write(6 + p, 8'h61, addr, 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
       else soft_read(6 + p, 8'h62, addr, 8'd31, 3'd5, BurstIncr, 4'd0);
@@ -1041,7 +1076,7 @@ task automatic test_target3_burst();
                )
                ));
   end
-  target3_report("burst", open_share);
+  target3_report(pattern, open_share);
   check_counters();
 endtask
 
