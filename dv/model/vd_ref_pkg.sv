@@ -1285,12 +1285,12 @@ package vd_ref_pkg;
 
   // Time until a rank can be precharged after its last command, nCK
   function automatic int close_time(timing_t t);
-    return max2(max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3, 4);
+    return max2(max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3, 8);
   endfunction
 
   // Power-down wake-up allowance inside a refresh slot
   function automatic int slot_wake(cfg_t cfg);
-    return ceil4(int'(cfg.timing.cke) + int'(cfg.timing.xp)) + 8 +
+    return ceil4(int'(cfg.timing.cke) + int'(cfg.timing.xp)) + 11 +
         (cfg.pwr.lp_en ? int'(cfg.pwr.lp_wakeup_cycles) : 0);
   endfunction
 
@@ -1300,7 +1300,7 @@ package vd_ref_pkg;
     timing_t t;
     int      nck;
     t = cfg.timing;
-    nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 8) + max2(t.rfc, 8) +
+    nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 12) + max2(t.rfc, 12) +
         (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0) + scrub_slot_nck(cfg);
     return ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
   endfunction
@@ -1321,7 +1321,7 @@ package vd_ref_pkg;
 
   // Self-refresh exit inside an update slot, X_upd
   function automatic int update_sr_exit(cfg_t cfg);
-    return ceil4(MaintWpa + int'(cfg.timing.xs)) + 2;
+    return ceil4(MaintWpa + int'(cfg.timing.xs)) + 3;
   endfunction
 
   // Quiet time before the DFI low-power request, D_lp
@@ -1632,7 +1632,7 @@ package vd_ref_pkg;
   // Scrub lines of a refresh slot with the request pipeline around them, nCK
   function automatic int scrub_slot_nck(cfg_t cfg);
     if (!ScrubEnable || !cfg.refresh.scrub_en || cfg.refresh.scrub_count == 0) return 0;
-    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg) + 16;
+    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg) + 24;
   endfunction
 
   // Walk position of a rank, a line index that counts bank group, bank, line
