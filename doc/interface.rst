@@ -1769,7 +1769,7 @@ an update slot and after a refresh slot:
      - U + T_a2d + X_sr
      - U is not zero
    * - T_pd, power-down exit
-     - ceil((max(tCKE, 5) + max(tXP, 7) + W_pa - 1) / 4), plus
+     - ceil((max(tCKE, 9) + max(tXP, 11) + W_pa + 3) / 4), plus
        max(LP_WAKEUP_CYCLES + 2, 4) when LP_EN is set
      - PD_EN is set for rank r
 
@@ -1796,6 +1796,10 @@ below.
   the command gap G before the slot ends, and the requestor's head offers
   the ACT from the first cycle after the slot. After an update slot the PREA
   can come in the last cycle, which T_a2d covers with max(tRP, 4 G).
+- The last maintenance command of the slot, its REF or ZQCS, is followed by
+  max(tRFC, 12) or tZQCS inside the slot, which is at least three cycles.
+  The two cycles in which the arbiter drops the rank's candidates after it
+  (section 11.2) therefore end inside the slot.
 
 T_r2d is therefore T_a2d without its first term and with tFAW replaced by
 the part of the requestor's own constraints that reaches past the slot. That
@@ -1809,7 +1813,9 @@ level 2 like any other, which W_pa already counts.
 
 The update slot holds every rank for at most U cycles. When it serves a PHY
 master request it closes every row, and its last PREA can be decided in the
-last cycle of the slot, so T_a2d starts with max(tRP, 4 G). After a
+last cycle of the slot, so T_a2d starts with max(tRP, 4 G). The arbiter drops
+the rank's candidates in the two cycles after that PREA, so the ACT is
+decided three cycles after it at the earliest, which 4 G covers. After a
 self-refresh PHY master, tXS ends inside the slot, but a read may wait up to
 X_sr cycles more for tXSDLL. Because a write can wait behind such a read in
 its rank's CAS queue, X_sr is added for every request type. A rank offers no
@@ -1818,16 +1824,31 @@ from the other ranks in that time.
 
 A request meets at most one power-down exit, because a rank with a request
 pending does not enter power-down. The worst case is a request accepted in
-cycle S just as its rank is about to enter. The PDE is then decided in cycle
-S + 1 at the latest, and the PDX becomes legal tCKE after it but is not decided
-before cycle S + 3. The PDX waits at most W_pa for level 2. The request's first
-command can be decided two cycles after the PDX, once tXP has passed. Counted
-from the first decision of section 12.4 in cycle S + V, these steps give T_pd.
-When every rank is in low power, the DFI low-power request falls on the DFI in
-cycle S + 3 at the latest, the PHY drops its acknowledge within
-LP_WAKEUP_CYCLES (section 14.6), and the controller waits at least four cycles
-after the request falls before it shows the PDX to the arbiter. This adds
-max(LP_WAKEUP_CYCLES + 2, 4).
+cycle S just as its rank is about to enter, and the steps below follow it.
+
+1. The power unit registers the request's work, so its request register
+   drops the PDE from cycle S + 2 on. The arbiter decides from the register's
+   content of the cycle before, so the PDE is decided in cycle S + 2 at the
+   latest, on clock 4 S + 11 at the latest.
+2. The PDE is acknowledged in cycle S + 3, the PDX request reaches the
+   arbiter in cycle S + 4, and the PDX is decided in cycle S + 5 at the
+   earliest (section 14). That cycle begins 9 clocks after phase 3 of cycle
+   S + 2, so the PDX becomes legal max(tCKE, 9) nCK after the PDE.
+3. The PDX waits at most W_pa for level 2 and is decided in a cycle x, on
+   phase 0 or 1 when it has waited.
+4. The arbiter drops the rank's candidates in cycles x + 1 and x + 2
+   (section 11.2), so the request's first command is decided in cycle
+   x + 3 at the earliest, 11 clocks after phase 1 of cycle x, and once tXP
+   has passed.
+
+The first command is therefore decided by clock
+4 S + 11 + max(tCKE, 9) + W_pa + max(tXP, 11), which is
+3 + max(tCKE, 9) + W_pa + max(tXP, 11) clocks after the first decision of
+section 12.4 in cycle S + V, and this gives T_pd. When every rank is in low
+power, the DFI low-power request falls on the DFI in cycle S + 3 at the
+latest, the PHY drops its acknowledge within LP_WAKEUP_CYCLES (section 14.6),
+and the controller waits at least four cycles after the request falls before
+it shows the PDX to the arbiter. This adds max(LP_WAKEUP_CYCLES + 2, 4).
 
 The frame of section 14.1 is 8 W cycles long and holds one update slot and
 one refresh slot of each hard rank, in different windows. A request that met
@@ -1947,11 +1968,11 @@ maintenance terms take the values below, in cycles.
      - ZQ_EN set
      - ZQ_EN clear
    * - T_slot(r) with PD_EN clear, set
-     - 204, 217
-     - 168, 181
+     - 204, 220
+     - 168, 184
    * - T_ref with PD_EN clear, set
-     - 338, 351
-     - 302, 315
+     - 338, 354
+     - 302, 318
    * - T_r2d
      - 134
      - 134
@@ -1962,11 +1983,11 @@ maintenance terms take the values below, in cycles.
      - 256, 112, 516
      - 256, 112, 516
    * - T_pd
-     - 9
-     - 9
+     - 10
+     - 10
 
 The complete bounds of ports 0 to 5 are then as follows, in cycles. The
-largest, 1173 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
+largest, 1177 cycles, is far below 8 W - max(U, T_slot(r)) = 2864 with
 W = 390. make bound prints them for the settings given as make variables
 (REF_EN, ZQ_EN, UPD_SLOT, SCRUB_EN, SCRUB_COUNT, PD_EN, PD_IDLE, LP_EN,
 LP_WAKEUP_CYCLES, PHYMSTR_SR and WINDOW), with the same functions that the
@@ -1983,36 +2004,36 @@ bound monitor of the testbench uses. PD_IDLE does not enter the bound.
      - ZQ_EN clear, PD_EN set
    * - Open read
      - 994
-     - 1016
+     - 1020
      - 958
-     - 980
+     - 984
    * - Close read
      - 1031
-     - 1053
+     - 1057
      - 995
-     - 1017
+     - 1021
    * - Open write
      - 985
-     - 1007
+     - 1011
      - 949
-     - 971
+     - 975
    * - Close write
      - 1024
-     - 1046
+     - 1050
      - 988
-     - 1010
+     - 1014
    * - Open partial write
      - 1115
-     - 1137
+     - 1141
      - 1079
-     - 1101
+     - 1105
    * - Close partial write
      - 1151
-     - 1173
+     - 1177
      - 1115
-     - 1137
+     - 1141
 
-With SCRUB_EN set and SCRUB_COUNT 1, T_slot(r) grows by 157 cycles
+With SCRUB_EN set and SCRUB_COUNT 1, T_slot(r) grows by 159 cycles
 (section 15.2) and every complete bound with it, to the values below.
 
 .. list-table:: Complete bound with one scrub line per refresh slot
@@ -2025,35 +2046,35 @@ With SCRUB_EN set and SCRUB_COUNT 1, T_slot(r) grows by 157 cycles
      - ZQ_EN clear, PD_EN clear
      - ZQ_EN clear, PD_EN set
    * - Open read
-     - 1151
-     - 1173
-     - 1115
-     - 1137
+     - 1153
+     - 1179
+     - 1117
+     - 1143
    * - Close read
-     - 1188
-     - 1210
-     - 1152
-     - 1174
+     - 1190
+     - 1216
+     - 1154
+     - 1180
    * - Open write
-     - 1142
-     - 1164
-     - 1106
-     - 1128
+     - 1144
+     - 1170
+     - 1108
+     - 1134
    * - Close write
-     - 1181
-     - 1203
-     - 1145
-     - 1167
+     - 1183
+     - 1209
+     - 1147
+     - 1173
    * - Open partial write
-     - 1272
-     - 1294
-     - 1236
-     - 1258
+     - 1274
+     - 1300
+     - 1238
+     - 1264
    * - Close partial write
-     - 1308
-     - 1330
-     - 1272
-     - 1294
+     - 1310
+     - 1336
+     - 1274
+     - 1300
 
 With LP_EN set, T_pd grows by max(LP_WAKEUP_CYCLES + 2, 4) and T_slot(r) by
 LP_WAKEUP_CYCLES for every rank with PD_EN set. When the PHY never asks for

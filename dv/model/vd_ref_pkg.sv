@@ -941,12 +941,20 @@ package vd_ref_pkg;
   // Power-down exit term T_pd that the commit adds to BOUND, with W_pa of
   // four ranks because PD_EN makes every rank compete
   function automatic int pd_exit_cycles(cfg_t cfg);
+    return pd_exit_term(cfg, 4 * NumRanks + 1);
+  endfunction
+
+  // T_pd for a level 2 wait of w_pa nCK. The PDE is decided on clock
+  // 4 (S + 2) + 3 at the latest, the PDX three cycles after it at the
+  // earliest, and the first command three cycles after the PDX.
+  function automatic int pd_exit_term(cfg_t cfg, int w_pa);
     int cke;
     int xp;
-    cke = (cfg.timing.cke > 5) ? int'(cfg.timing.cke) : 5;
-    xp  = (cfg.timing.xp > 7) ? int'(cfg.timing.xp) : 7;
-    return (cke + xp + 4 * NumRanks + 3) / 4 + (cfg.pwr.lp_en ? ((int'(
-        cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4) : 0);
+    int lp;
+    cke = (cfg.timing.cke > 9) ? int'(cfg.timing.cke) : 9;
+    xp  = (cfg.timing.xp > 11) ? int'(cfg.timing.xp) : 11;
+    lp  = (int'(cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4;
+    return (cke + xp + w_pa + 3 + 3) / 4 + (cfg.pwr.lp_en ? lp : 0);
   endfunction
 
   // Code a commit of this shadow configuration returns, with STATUS.CKE_LOW
@@ -1372,8 +1380,7 @@ package vd_ref_pkg;
   endfunction
 
   function automatic int power_term(cfg_t cfg, bound_terms_t b);
-    return ceil4(max2(cfg.timing.cke, 5) + max2(cfg.timing.xp, 7) + b.w_pa - 1) +
-        (cfg.pwr.lp_en ? max2(int'(cfg.pwr.lp_wakeup_cycles) + 2, 4) : 0);
+    return pd_exit_term(cfg, b.w_pa);
   endfunction
 
   // Terms that apply to a request of a rank under this configuration
