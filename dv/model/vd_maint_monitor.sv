@@ -44,6 +44,27 @@ module vd_maint_monitor
     longint unsigned fall;
   } span_t;
 
+  // Configurations of the frame, each with the cycles of the commit that
+  // copied it
+  typedef struct {
+    cfg_t   cfg;
+    longint copy_lo;
+    longint copy_hi;
+  } layout_t;
+
+  // Runs of one window length: window 0 of frame 0 begins in a cycle of
+  // [origin_lo, origin_hi]. Windows that begin in [win_from, win_to) and
+  // commands of [ev_from, ev_to) belong to the run, and -1 leaves it open.
+  typedef struct {
+    longint window;
+    longint origin_lo;
+    longint origin_hi;
+    longint win_from;
+    longint win_to;
+    longint ev_from;
+    longint ev_to;
+  } epoch_t;
+
 
   cfg_t cfg;
   cfg_t next_cfg;  // commit in progress, either may be active
@@ -55,10 +76,9 @@ module vd_maint_monitor
   longint unsigned cycle = 0;
   int unsigned errors = 0;
 
-  // Frame origin: window 0 of frame 0 begins in a cycle of [origin_lo, origin_hi]
-  bit origin_known = 1'b0;
-  longint unsigned origin_lo;
-  longint unsigned origin_hi;
+  // Frame layouts and runs of one window length
+  layout_t layouts[$];
+  epoch_t epochs[$];
 
   // DFI cycles of every command, per rank and kind
   longint unsigned events[NumRanks][NumKinds][$];
@@ -169,7 +189,8 @@ module vd_maint_monitor
     have_cfg            = 1'b0;
     ready               = 1'b0;
     cke_low             = '0;
-    origin_known        = 1'b0;
+    layouts.delete();
+    epochs.delete();
   endfunction
 
   initial clear();
@@ -194,32 +215,52 @@ module vd_maint_monitor
   endfunction
 
   // Configuration just made active by a commit that ran between two cycles.
-  // The first commit that gives the frame a window fixes its origin.
+  // The first commit that gives the frame a window fixes its origin. A
+  // commit that changes a nonzero window ends the window that holds its copy
+  // W' after its start, but not before seven cycles after the copy, and the
+  // frame runs on from there with the next window number.
   function automatic void set_cfg(cfg_t c, longint unsigned commit_lo, longint unsigned commit_hi);
-    int old_window;
-    old_window = have_cfg ? frame_window(cfg) : 0;
-    if (have_cfg && old_window != 0 && frame_window(c) != old_window) begin
-      fail("the checker keeps one window length per reset, and a commit changed it");
-    end
-    if (have_cfg && old_window != 0 && frame_window(
-            c
-        ) != 0 && (cfg.refresh.ref_en || c.refresh.ref_en || update_slot_len(
-            cfg
-        ) != 0 || update_slot_len(
-            c
-        ) != 0)) begin
-      bit same;
-      same = c.refresh.ref_en == cfg.refresh.ref_en && update_slot_len(c) == update_slot_len(cfg) &&
-          c.rank_hard == cfg.rank_hard;
-      for (int r = 0; r < NumRanks; r++) begin
-        if (refresh_slot_len(c, r) != refresh_slot_len(cfg, r)) same = 1'b0;
+    /*verilator no_inline_task*/
+    longint old_window;
+    longint new_window;
+    longint lo;
+    longint hi;
+    old_window = have_cfg ? longint'(frame_window(cfg)) : 0;
+    new_window = longint'(frame_window(c));
+    lo         = longint'(commit_lo);
+    hi         = longint'(commit_hi);
+    layouts.push_back('{cfg: c, copy_lo: lo, copy_hi: hi});
+
+    if (old_window == 0 && new_window != 0) begin
+      epochs.push_back('{window: new_window, origin_lo: lo + 1 + new_window,
+                       origin_hi: hi + 1 + new_window, win_from: lo + 1, win_to: -1,
+                       ev_from: lo + 1, ev_to: -1});
+    end else if (old_window != 0 && new_window == 0 && epochs.size() != 0) begin
+      epochs[$].win_to = lo + 1;
+      epochs[$].ev_to  = hi + 1;
+    end else if (old_window != 0 && new_window != old_window && epochs.size() != 0) begin
+      longint start_lo;
+      longint start_hi;
+      longint middle;
+      longint next;
+      start_lo = -1;
+      start_hi = -1;
+      for (longint o = epochs[$].origin_lo; o <= epochs[$].origin_hi; o++) begin
+        for (longint copy = lo; copy <= hi; copy++) begin
+          longint start;
+          start = copy - frame_pos(copy, o, old_window) + new_window;
+          if (start < copy + 7) start = copy + 7;
+          if (start_lo < 0 || start < start_lo) start_lo = start;
+          if (start + 1 > start_hi) start_hi = start + 1;
+        end
       end
-      if (!same) fail("the checker keeps one slot layout per reset, and a commit changed it");
-    end
-    if (old_window == 0 && frame_window(c) != 0) begin
-      origin_known = 1'b1;
-      origin_lo    = commit_lo + 1 + longint'(frame_window(c));
-      origin_hi    = commit_hi + 1 + longint'(frame_window(c));
+      middle           = (epochs[$].origin_lo + epochs[$].origin_hi) / 2;
+      next             = (frame_pos((lo + hi) / 2, middle, 8 * old_window) / old_window + 1) % 8;
+      epochs[$].win_to = lo + 1;
+      epochs[$].ev_to  = start_lo;
+      epochs.push_back('{window: new_window, origin_lo: start_lo - next * new_window,
+                       origin_hi: start_hi - next * new_window, win_from: start_lo, win_to: -1,
+                       ev_from: start_lo, ev_to: -1});
     end
     cfg        = c;
     have_cfg   = 1'b1;
@@ -880,303 +921,375 @@ module vd_maint_monitor
     return d;
   endfunction
 
-  // Violations of the frame rules with window 0 of frame 0 at origin. Only
-  // windows that begin after from and end before upto are checked.
-  function automatic int frame_violations(longint origin, longint from, longint upto, bit verbose);
+  // Layouts that may be active in a window that begins in cycle w: the last
+  // one copied before w, up to the last whose commit ran across w
+  function automatic void layouts_at(longint w, output int first, output int last);
+    first = 0;
+    last  = 0;
+    foreach (layouts[k]) begin
+      if (layouts[k].copy_hi < w) first = k;
+      if (layouts[k].copy_lo <= w) last = k;
+    end
+    if (last < first) last = first;
+  endfunction
+
+  // Refresh windows of a rank under a layout
+  function automatic bit ref_window(cfg_t c, int rank, longint n);
+    if (c.rank_hard[rank]) return n == 2 * rank;
+    return (n % 2 == 1 && n != 1) || (n % 2 == 0 && !c.rank_hard[n/2]);
+  endfunction
+
+  // Slots of one window under one layout. The ZQCS count of each rank
+  // restarts when the layout sets ZQ_EN after it was clear.
+  function automatic int window_violations(cfg_t c, longint w, int n, longint upto,
+                                           inout int zq_gap[NumRanks], inout bit zq_phase[NumRanks],
+                                           inout bit zq_on[NumRanks], input bit verbose);
+    /*verilator no_inline_task*/
+    int     bad;
+    longint update;
+    longint drain;
+    string  where;
+
+    bad    = 0;
+    update = update_slot_len(c);
+    drain  = update_drain(c);
+
+    // Refresh slot of a hard rank, none with CKE_LOW set
+    if (n % 2 == 0 && c.refresh.ref_en && c.rank_hard[n/2] && !cke_low[n/2]) begin
+      int     k;
+      longint lo;
+      longint hi;
+      longint ref_at;
+      longint prea_at;
+      longint zq_at;
+      int     refs;
+      k  = n / 2;
+      lo = w + 4;
+      hi = w + refresh_slot_len(c, k) + 3;
+      if (c.refresh.zq_en && !zq_on[k]) begin
+        zq_gap[k]   = 0;
+        zq_phase[k] = 1'b0;
+      end
+      zq_on[k] = c.refresh.zq_en;
+      if (hi < upto) begin
+        where   = $sformatf("rank %0d slot of cycles %0d to %0d", k, lo, hi);
+        refs    = count_in(k, CmdRef, lo, hi);
+        ref_at  = first_in(k, CmdRef, lo, hi);
+        prea_at = first_in(k, CmdPrea, lo, hi);
+        zq_at   = first_in(k, CmdZqcs, lo, hi);
+        if (refs != 1) begin
+          bad++;
+          if (verbose) fail($sformatf("%s holds %0d REF", where, refs));
+        end
+        if (prea_at < 0 || (ref_at >= 0 && prea_at > ref_at)) begin
+          bad++;
+          if (verbose) fail($sformatf("%s has no PREA before its REF", where));
+        end
+        if (normal_in(k, lo, hi) != 0) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s holds %0d normal commands:%s",
+                 where,
+                 normal_in(
+                     k, lo, hi
+                 ),
+                 commands_in(
+                     k, lo, hi
+                 )
+                 ));
+        end
+        if (count_in(k, CmdPde, lo, hi) != 0) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s holds a PDE, commands from cycle %0d:%s",
+                 where,
+                 w - 40,
+                 commands_in(
+                     k, w - 40, hi
+                 )
+                 ));
+        end
+        // A slot whose PREA falls inside tXSDLL of an SRX has no scrub
+        // phase, and the last two cycles of that count may go either way
+        if (scrub_on(
+                c
+            ) && scrub_count_in(
+                k, CmdRd, lo, hi
+            ) != int'(c.refresh.scrub_count) && !phase_lost_in(
+                k, lo - 4, hi
+            ) && !(scrub_count_in(
+                k, CmdRd, lo, hi
+            ) == 0 && count_in(
+                k, CmdSrx, lo - (int'(c.timing.xsdll) + 3) / 4 - 2, lo + 8
+            ) != 0)) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s holds %0d scrub reads, SCRUB_COUNT is %0d",
+                 where,
+                 scrub_count_in(
+                     k, CmdRd, lo, hi
+                 ),
+                 c.refresh.scrub_count
+                 ));
+        end
+        if (count_in(k, CmdZqcs, lo, hi) > 1 || (zq_at >= 0 && zq_at < ref_at)) begin
+          bad++;
+          if (verbose) fail($sformatf("%s: ZQCS not once after the REF", where));
+        end
+
+        // ZQCS every ZQ_INTERVAL-th slot once the pattern has started
+        if (c.refresh.zq_en) begin
+          int interval;
+          interval = (c.refresh.zq_interval == 0) ? 1 : int'(c.refresh.zq_interval);
+          zq_gap[k]++;
+          if (zq_at >= 0) begin
+            if (zq_phase[k] && zq_gap[k] != interval) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: ZQCS %0d slots after the last, interval %0d", where, zq_gap[k], interval
+                     ));
+            end
+            zq_phase[k] = 1'b1;
+            zq_gap[k]   = 0;
+          end else if (zq_gap[k] >= interval && (zq_phase[k] || zq_gap[k] > interval)) begin
+            bad++;
+            if (verbose)
+              fail($sformatf("%s: no ZQCS for %0d slots, interval %0d", where, zq_gap[k], interval
+                   ));
+            zq_gap[k] = 0;
+          end
+        end else if (zq_at >= 0) begin
+          bad++;
+          if (verbose) fail($sformatf("%s: ZQCS with ZQ_EN clear", where));
+        end
+      end
+    end
+
+    // Update slot
+    if (n == 1 && update != 0 && w + update + 4 < upto) begin
+      int     served;
+      int     order;
+      longint hold_end;
+      longint mstr_rise;
+      longint mstr_fall;
+      bit     mstr_sr;
+      served    = 0;
+      order     = 3;  // PHY master, PHY update, controller update
+      hold_end  = w + update + 3;
+      mstr_rise = -1;
+      mstr_fall = -1;
+      mstr_sr   = 1'b0;
+      where     = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
+      foreach (grants[i]) begin
+        longint rise;
+        longint fall;
+        longint grant_end;
+        rise = longint'(grants[i].rise);
+        fall = (grants[i].fall == 0) ? upto : longint'(grants[i].fall);
+        if (rise < w || rise > w + update) continue;
+        served++;
+        if (rise < w + drain + 3 || fall > w + update) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: grant %0d high in cycles %0d to %0d", where, grants[i].kind, rise, fall - 1));
+        end
+        if (grants[i].kind >= order) begin
+          bad++;
+          if (verbose) fail($sformatf("%s: grant %0d out of order", where, grants[i].kind));
+        end
+        order     = grants[i].kind;
+
+        // A self-refresh PHY master runs out X_upd cycles before the
+        // slot, so that tXS after the SRX ends inside it
+        grant_end = w + update;
+        if (grants[i].kind == GrantPhyMstr && grants[i].self_refresh)
+          grant_end = w + update - update_sr_exit(c);
+        if (fall < grant_end && (grants[i].kind != GrantCtrl || grants[i].acked)
+            && grants[i].drop != GrantDrop) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: grant %0d falls %0d cycles after its request or acknowledge",
+                 where,
+                 grants[i].kind,
+                 grants[i].drop
+                 ));
+        end
+        if (grants[i].kind == GrantCtrl) begin
+          if (fall < w + update) hold_end = fall + 4;
+          if (!grants[i].acked && fall - rise != CtrlupdNoAck && fall != w + update) begin
+            bad++;
+            if (verbose)
+              fail($sformatf("%s: unacknowledged ctrlupd_req high %0d cycles", where, fall - rise));
+          end
+        end
+        if (grants[i].kind == GrantPhyMstr) begin
+          mstr_rise = rise;
+          mstr_fall = fall;
+          mstr_sr   = grants[i].self_refresh;
+        end
+        if (mstr_sr && grants[i].kind != GrantPhyMstr) begin
+          bad++;
+          if (verbose)
+            fail($sformatf("%s: grant %0d after a self-refresh PHY master", where, grants[i].kind));
+        end
+      end
+      if (served == 0) begin
+        bad++;
+        if (verbose) fail($sformatf("%s granted nothing", where));
+      end
+      for (int r = 0; r < NumRanks; r++) begin
+        if (normal_in(r, w + 4, hold_end) != 0) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: rank %0d has %0d normal commands up to cycle %0d",
+                 where,
+                 r,
+                 normal_in(
+                     r, w + 4, hold_end
+                 ),
+                 hold_end
+                 ));
+        end
+        if (count_in(r, CmdPde, w + 4, hold_end) != 0) begin
+          bad++;
+          if (verbose) fail($sformatf("%s: PDE of rank %0d", where, r));
+        end
+        if (!master_asked(w - 1) && count_in(r, CmdPdx, w + 4, hold_end) != 0) begin
+          bad++;
+          if (verbose) fail($sformatf("%s: PDX of rank %0d without a PHY master", where, r));
+        end
+      end
+      foreach (lp_spans[i]) begin
+        longint lp_fall_at;
+        lp_fall_at = (lp_spans[i].fall == 0) ? upto : longint'(lp_spans[i].fall);
+        if (longint'(lp_spans[i].rise) <= w + update && lp_fall_at > w + 4) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: dfi_lp_ctrl_req high in cycles %0d to %0d",
+                 where,
+                 lp_spans[i].rise,
+                 lp_fall_at - 1
+                 ));
+        end
+      end
+
+      // PHY master: PREA to every rank first, and in self-refresh SRE
+      // before and SRX after the grant, with tXS inside the slot
+      if (mstr_rise >= 0) begin
+        for (int r = 0; r < NumRanks; r++) begin
+          if (self_refresh_at(r, w)) continue;
+          if (count_in(r, CmdPrea, w + 4, mstr_rise - 3) == 0) begin
+            bad++;
+            if (verbose) fail($sformatf("%s: no PREA of rank %0d before phymstr_ack", where, r));
+          end
+          if (mstr_sr && count_in(r, CmdSre, w + 4, mstr_rise - 3) == 0) begin
+            bad++;
+            if (verbose) fail($sformatf("%s: no SRE of rank %0d before phymstr_ack", where, r));
+          end
+          if (mstr_sr && count_in(r, CmdSrx, mstr_fall, w + update + 3) == 0) begin
+            bad++;
+            if (verbose) fail($sformatf("%s: no SRX of rank %0d after phymstr_ack", where, r));
+          end
+        end
+        if (mstr_sr && mstr_fall > w + update - update_sr_exit(c)) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: phymstr_ack falls in cycle %0d, after cycle %0d",
+                 where,
+                 mstr_fall,
+                 w + update - update_sr_exit(
+                     c
+                 )
+                 ));
+        end
+      end
+    end
+    return bad;
+  endfunction
+
+  // Window start, window number and offset of a cycle in an epoch
+  function automatic void place(longint at, longint origin, longint window, output longint start,
+                                output longint n, output longint offset);
+    longint pos;
+    pos    = frame_pos(at, origin, 8 * window);
+    n      = pos / window;
+    offset = pos - n * window;
+    start  = at - offset;
+  endfunction
+
+  // Violations of the frame rules of epoch e with window 0 of frame 0 at
+  // origin. Only windows that begin after from and end before upto are
+  // checked, and only commands of the epoch's own cycles.
+  function automatic int frame_violations(int e, longint origin, longint from, longint upto,
+                                          bit verbose);
     /*verilator no_inline_task*/
     int     bad;
     longint window;
     longint frame;
-    longint slot        [NumRanks];
-    longint update;
-    longint drain;
     longint first_frame;
     longint last_frame;
+    longint win_from;
+    longint win_to;
+    longint ev_from;
+    longint ev_to;
     int     zq_gap      [NumRanks];
     bit     zq_phase    [NumRanks];
-    string  where;
+    bit     zq_on       [NumRanks];
 
-    bad    = 0;
-    window = frame_window(cfg);
-    frame  = 8 * window;
-    update = update_slot_len(cfg);
-    drain  = update_drain(cfg);
+    bad      = 0;
+    window   = epochs[e].window;
+    frame    = 8 * window;
+    win_from = (epochs[e].win_from > from) ? epochs[e].win_from : from;
+    win_to   = (epochs[e].win_to >= 0 && epochs[e].win_to < upto) ? epochs[e].win_to : upto;
+    ev_from  = (epochs[e].ev_from > from) ? epochs[e].ev_from : from;
+    ev_to    = (epochs[e].ev_to >= 0 && epochs[e].ev_to < upto) ? epochs[e].ev_to : upto;
     for (int r = 0; r < NumRanks; r++) begin
-      slot[r]     = refresh_slot_len(cfg, r);
       zq_gap[r]   = 0;
       zq_phase[r] = 1'b0;
+      zq_on[r]    = 1'b1;
     end
-    first_frame = (from - origin) / frame - 1;
-    last_frame  = (upto - origin) / frame + 1;
+    first_frame = (win_from - origin) / frame - 1;
+    last_frame  = (win_to - origin) / frame + 1;
 
+    // Slots of every window, under the layout of its start. A window that
+    // a commit ran across may have either layout, and the one with fewer
+    // violations is taken.
     for (longint f = first_frame; f <= last_frame; f++) begin
       for (int n = 0; n < 8; n++) begin
         longint w;
+        int     first;
+        int     last;
+        int     best;
+        int     best_k;
         w = origin + f * frame + n * window;
-        if (w < from) continue;
-
-        // Refresh slot of a hard rank, none with CKE_LOW set
-        if (n % 2 == 0 && cfg.refresh.ref_en && cfg.rank_hard[n/2] && !cke_low[n/2]) begin
-          int     k;
-          longint lo;
-          longint hi;
-          longint ref_at;
-          longint prea_at;
-          longint zq_at;
-          int     refs;
-          k  = n / 2;
-          lo = w + 4;
-          hi = w + slot[k] + 3;
-          if (hi < upto) begin
-            where   = $sformatf("rank %0d slot of cycles %0d to %0d", k, lo, hi);
-            refs    = count_in(k, CmdRef, lo, hi);
-            ref_at  = first_in(k, CmdRef, lo, hi);
-            prea_at = first_in(k, CmdPrea, lo, hi);
-            zq_at   = first_in(k, CmdZqcs, lo, hi);
-            if (refs != 1) begin
-              bad++;
-              if (verbose) fail($sformatf("%s holds %0d REF", where, refs));
-            end
-            if (prea_at < 0 || (ref_at >= 0 && prea_at > ref_at)) begin
-              bad++;
-              if (verbose) fail($sformatf("%s has no PREA before its REF", where));
-            end
-            if (normal_in(k, lo, hi) != 0) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s holds %0d normal commands:%s",
-                     where,
-                     normal_in(
-                         k, lo, hi
-                     ),
-                     commands_in(
-                         k, lo, hi
-                     )
-                     ));
-            end
-            if (count_in(k, CmdPde, lo, hi) != 0) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s holds a PDE, commands from cycle %0d:%s",
-                     where,
-                     w - 40,
-                     commands_in(
-                         k, w - 40, hi
-                     )
-                     ));
-            end
-            // A slot whose PREA falls inside tXSDLL of an SRX has no scrub
-            // phase, and the last two cycles of that count may go either way
-            if (scrub_on(
-                    cfg
-                ) && scrub_count_in(
-                    k, CmdRd, lo, hi
-                ) != int'(cfg.refresh.scrub_count) && !phase_lost_in(
-                    k, lo - 4, hi
-                ) && !(scrub_count_in(
-                    k, CmdRd, lo, hi
-                ) == 0 && count_in(
-                    k, CmdSrx, lo - (int'(cfg.timing.xsdll) + 3) / 4 - 2, lo + 8
-                ) != 0)) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s holds %0d scrub reads, SCRUB_COUNT is %0d",
-                     where,
-                     scrub_count_in(
-                         k, CmdRd, lo, hi
-                     ),
-                     cfg.refresh.scrub_count
-                     ));
-            end
-            if (count_in(k, CmdZqcs, lo, hi) > 1 || (zq_at >= 0 && zq_at < ref_at)) begin
-              bad++;
-              if (verbose) fail($sformatf("%s: ZQCS not once after the REF", where));
-            end
-
-            // ZQCS every ZQ_INTERVAL-th slot once the pattern has started
-            if (cfg.refresh.zq_en) begin
-              int interval;
-              interval = (cfg.refresh.zq_interval == 0) ? 1 : int'(cfg.refresh.zq_interval);
-              zq_gap[k]++;
-              if (zq_at >= 0) begin
-                if (zq_phase[k] && zq_gap[k] != interval) begin
-                  bad++;
-                  if (verbose)
-                    fail($sformatf(
-                         "%s: ZQCS %0d slots after the last, interval %0d",
-                         where,
-                         zq_gap[k],
-                         interval
-                         ));
-                end
-                zq_phase[k] = 1'b1;
-                zq_gap[k]   = 0;
-              end else if (zq_gap[k] >= interval && (zq_phase[k] || zq_gap[k] > interval)) begin
-                bad++;
-                if (verbose)
-                  fail($sformatf(
-                       "%s: no ZQCS for %0d slots, interval %0d", where, zq_gap[k], interval));
-                zq_gap[k] = 0;
-              end
-            end else if (zq_at >= 0) begin
-              bad++;
-              if (verbose) fail($sformatf("%s: ZQCS with ZQ_EN clear", where));
-            end
+        if (w < win_from || w >= win_to) continue;
+        layouts_at(w, first, last);
+        best   = -1;
+        best_k = first;
+        for (int k = first; k <= last; k++) begin
+          int gap  [NumRanks];
+          bit phase[NumRanks];
+          bit on   [NumRanks];
+          int v;
+          gap   = zq_gap;
+          phase = zq_phase;
+          on    = zq_on;
+          v     = window_violations(layouts[k].cfg, w, n, upto, gap, phase, on, 1'b0);
+          if (best < 0 || v < best) begin
+            best   = v;
+            best_k = k;
           end
         end
-
-        // Update slot
-        if (n == 1 && update != 0 && w + update + 4 < upto) begin
-          int     served;
-          int     order;
-          longint hold_end;
-          longint mstr_rise;
-          longint mstr_fall;
-          bit     mstr_sr;
-          served    = 0;
-          order     = 3;  // PHY master, PHY update, controller update
-          hold_end  = w + update + 3;
-          mstr_rise = -1;
-          mstr_fall = -1;
-          mstr_sr   = 1'b0;
-          where     = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
-          foreach (grants[i]) begin
-            longint rise;
-            longint fall;
-            longint grant_end;
-            rise = longint'(grants[i].rise);
-            fall = (grants[i].fall == 0) ? upto : longint'(grants[i].fall);
-            if (rise < w || rise > w + update) continue;
-            served++;
-            if (rise < w + drain + 3 || fall > w + update) begin
-              bad++;
-              if (verbose)
-                fail(
-                    $sformatf(
-                    "%s: grant %0d high in cycles %0d to %0d", where, grants[i].kind, rise, fall - 1
-                    ));
-            end
-            if (grants[i].kind >= order) begin
-              bad++;
-              if (verbose) fail($sformatf("%s: grant %0d out of order", where, grants[i].kind));
-            end
-            order     = grants[i].kind;
-
-            // A self-refresh PHY master runs out X_upd cycles before the
-            // slot, so that tXS after the SRX ends inside it
-            grant_end = w + update;
-            if (grants[i].kind == GrantPhyMstr && grants[i].self_refresh)
-              grant_end = w + update - update_sr_exit(cfg);
-            if (fall < grant_end && (grants[i].kind != GrantCtrl || grants[i].acked)
-                && grants[i].drop != GrantDrop) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s: grant %0d falls %0d cycles after its request or acknowledge",
-                     where,
-                     grants[i].kind,
-                     grants[i].drop
-                     ));
-            end
-            if (grants[i].kind == GrantCtrl) begin
-              if (fall < w + update) hold_end = fall + 4;
-              if (!grants[i].acked && fall - rise != CtrlupdNoAck && fall != w + update) begin
-                bad++;
-                if (verbose)
-                  fail($sformatf(
-                       "%s: unacknowledged ctrlupd_req high %0d cycles", where, fall - rise));
-              end
-            end
-            if (grants[i].kind == GrantPhyMstr) begin
-              mstr_rise = rise;
-              mstr_fall = fall;
-              mstr_sr   = grants[i].self_refresh;
-            end
-            if (mstr_sr && grants[i].kind != GrantPhyMstr) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s: grant %0d after a self-refresh PHY master", where, grants[i].kind));
-            end
-          end
-          if (served == 0) begin
-            bad++;
-            if (verbose) fail($sformatf("%s granted nothing", where));
-          end
-          for (int r = 0; r < NumRanks; r++) begin
-            if (normal_in(r, w + 4, hold_end) != 0) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s: rank %0d has %0d normal commands up to cycle %0d",
-                     where,
-                     r,
-                     normal_in(
-                         r, w + 4, hold_end
-                     ),
-                     hold_end
-                     ));
-            end
-            if (count_in(r, CmdPde, w + 4, hold_end) != 0) begin
-              bad++;
-              if (verbose) fail($sformatf("%s: PDE of rank %0d", where, r));
-            end
-            if (!master_asked(w - 1) && count_in(r, CmdPdx, w + 4, hold_end) != 0) begin
-              bad++;
-              if (verbose) fail($sformatf("%s: PDX of rank %0d without a PHY master", where, r));
-            end
-          end
-          foreach (lp_spans[i]) begin
-            longint lp_fall_at;
-            lp_fall_at = (lp_spans[i].fall == 0) ? upto : longint'(lp_spans[i].fall);
-            if (longint'(lp_spans[i].rise) <= w + update && lp_fall_at > w + 4) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s: dfi_lp_ctrl_req high in cycles %0d to %0d",
-                     where,
-                     lp_spans[i].rise,
-                     lp_fall_at - 1
-                     ));
-            end
-          end
-
-          // PHY master: PREA to every rank first, and in self-refresh SRE
-          // before and SRX after the grant, with tXS inside the slot
-          if (mstr_rise >= 0) begin
-            for (int r = 0; r < NumRanks; r++) begin
-              if (self_refresh_at(r, w)) continue;
-              if (count_in(r, CmdPrea, w + 4, mstr_rise - 3) == 0) begin
-                bad++;
-                if (verbose)
-                  fail($sformatf("%s: no PREA of rank %0d before phymstr_ack", where, r));
-              end
-              if (mstr_sr && count_in(r, CmdSre, w + 4, mstr_rise - 3) == 0) begin
-                bad++;
-                if (verbose) fail($sformatf("%s: no SRE of rank %0d before phymstr_ack", where, r));
-              end
-              if (mstr_sr && count_in(r, CmdSrx, mstr_fall, w + update + 3) == 0) begin
-                bad++;
-                if (verbose) fail($sformatf("%s: no SRX of rank %0d after phymstr_ack", where, r));
-              end
-            end
-            if (mstr_sr && mstr_fall > w + update - update_sr_exit(cfg)) begin
-              bad++;
-              if (verbose)
-                fail($sformatf(
-                     "%s: phymstr_ack falls in cycle %0d, after cycle %0d",
-                     where,
-                     mstr_fall,
-                     w + update - update_sr_exit(
-                         cfg
-                     )
-                     ));
-            end
-          end
-        end
+        bad += window_violations(layouts[best_k].cfg, w, n, upto, zq_gap, zq_phase, zq_on, verbose);
       end
     end
 
@@ -1187,30 +1300,39 @@ module vd_maint_monitor
       last_window = -1;
       for (int i = 0; i < events[r][int'(CmdRef)].size(); i++) begin
         longint at;
-        longint pos;
+        longint start;
         longint n;
         longint offset;
         bit     allowed;
+        int     first;
+        int     last;
         at = longint'(events[r][int'(CmdRef)][i]);
-        if (at < from || at >= upto) continue;
+        if (at < ev_from || at >= ev_to) continue;
         if (entry_ref(r, ref_ncks[r][i])) continue;
-        pos    = frame_pos(at, origin, frame);
-        n      = pos / window;
-        offset = pos - n * window;
-        if (cfg.rank_hard[r]) allowed = (n == 2 * r);
-        else allowed = (n % 2 == 1 && n != 1) || (n % 2 == 0 && !cfg.rank_hard[n/2]);
-        if (!cfg.refresh.ref_en || offset < 4 || offset > slot[r] + 3) allowed = 1'b0;
+        place(at, origin, window, start, n, offset);
+        layouts_at(start, first, last);
+        allowed = 1'b0;
+        for (int k = first; k <= last; k++) begin
+          cfg_t c;
+          c = layouts[k].cfg;
+          if (c.refresh.ref_en && ref_window(
+                  c, r, n
+              ) && offset >= 4 && offset <= refresh_slot_len(
+                  c, r
+              ) + 3)
+            allowed = 1'b1;
+        end
         if (!allowed) begin
           bad++;
           if (verbose)
             fail($sformatf("REF of rank %0d in cycle %0d, window %0d offset %0d", r, at, n, offset
                  ));
         end
-        if (at - offset == last_window) begin
+        if (start == last_window) begin
           bad++;
           if (verbose) fail($sformatf("second REF of rank %0d in the window of cycle %0d", r, at));
         end
-        last_window = at - offset;
+        last_window = start;
       end
     end
 
@@ -1218,27 +1340,32 @@ module vd_maint_monitor
     for (int r = 0; r < NumRanks; r++) begin
       cmd_e kinds[4];
       kinds = '{CmdAct, CmdPre, CmdRd, CmdWr};
-      foreach (kinds[k]) begin
-        foreach (scrub_events[r][int'(kinds[k])][i]) begin
+      foreach (kinds[j]) begin
+        foreach (scrub_events[r][int'(kinds[j])][i]) begin
           longint at;
-          longint pos;
+          longint start;
           longint n;
           longint offset;
           bit     allowed;
-          at = longint'(scrub_events[r][int'(kinds[k])][i]);
-          if (at < from || at >= upto) continue;
-          pos    = frame_pos(at, origin, frame);
-          n      = pos / window;
-          offset = pos - n * window;
-          if (cfg.rank_hard[r]) allowed = (n == 2 * r);
-          else allowed = (n % 2 == 1 && n != 1) || (n % 2 == 0 && !cfg.rank_hard[n/2]);
-          if (offset < 4 || offset > slot[r] + 3) allowed = 1'b0;
+          int     first;
+          int     last;
+          at = longint'(scrub_events[r][int'(kinds[j])][i]);
+          if (at < ev_from || at >= ev_to) continue;
+          place(at, origin, window, start, n, offset);
+          layouts_at(start, first, last);
+          allowed = 1'b0;
+          for (int k = first; k <= last; k++) begin
+            cfg_t c;
+            c = layouts[k].cfg;
+            if (ref_window(c, r, n) && offset >= 4 && offset <= refresh_slot_len(c, r) + 3)
+              allowed = 1'b1;
+          end
           if (!allowed) begin
             bad++;
             if (verbose)
               fail($sformatf(
                    "scrub %s of rank %0d in cycle %0d, window %0d offset %0d",
-                   kinds[k].name(),
+                   kinds[j].name(),
                    r,
                    at,
                    n,
@@ -1251,38 +1378,51 @@ module vd_maint_monitor
 
     // A soft rank may postpone up to eight refreshes. Its credit rises at
     // the start of its own window outside self-refresh and falls with each
-    // REF, and must never pass 8 at a window start.
-    if (cfg.refresh.ref_en) begin
-      for (int r = 0; r < NumRanks; r++) begin
-        int     credit;
-        longint last;
-        if (cfg.rank_hard[r] || cke_low[r]) continue;
-        credit = 0;
-        last   = from;
-        for (longint f = first_frame; f <= last_frame; f++) begin
-          longint start;
-          start = origin + f * frame + 2 * r * window;
-          if (start < from) continue;
-          if (start + window + 4 >= upto) break;
-          credit -= count_in(r, CmdRef, last, start - 1);
-          last = start;
-          if (credit < -8) begin
-            bad++;
-            if (verbose)
-              fail($sformatf("soft rank %0d ran %0d refreshes ahead by cycle %0d", r, -credit, start
-                   ));
-          end
-          // The credit stands still when the window starts in self-refresh.
-          // An entry later in the window, after the slot's REF, keeps it.
-          if (self_refresh_at(r, start + CmdDelay + 1)) continue;
-          credit++;
-          if (credit > 8) begin
-            bad++;
-            if (verbose)
-              fail($sformatf(
-                   "soft rank %0d owes %0d refreshes at its window in cycle %0d", r, credit, start
-                   ));
-          end
+    // REF, and must never pass 8 at a window start. It is zero while REF_EN
+    // is clear or the rank is hard.
+    for (int r = 0; r < NumRanks; r++) begin
+      int     credit;
+      longint last;
+      if (cke_low[r]) continue;
+      credit = 0;
+      last   = win_from;
+      for (longint f = first_frame; f <= last_frame; f++) begin
+        longint start;
+        int     first;
+        int     newest;
+        cfg_t   c;
+        start = origin + f * frame + 2 * r * window;
+        if (start < win_from) continue;
+        if (start + window + 4 >= win_to) break;
+        layouts_at(start, first, newest);
+        if (first != newest) begin
+          credit = 0;
+          last   = start;
+          continue;
+        end
+        c = layouts[first].cfg;
+        if (!c.refresh.ref_en || c.rank_hard[r]) begin
+          credit = 0;
+          last   = start;
+          continue;
+        end
+        credit -= count_in(r, CmdRef, last, start - 1);
+        last = start;
+        if (credit < -8) begin
+          bad++;
+          if (verbose)
+            fail($sformatf("soft rank %0d ran %0d refreshes ahead by cycle %0d", r, -credit, start
+                 ));
+        end
+        // The credit stands still when the window starts in self-refresh.
+        // An entry later in the window, after the slot's REF, keeps it.
+        if (self_refresh_at(r, start + CmdDelay + 1)) continue;
+        credit++;
+        if (credit > 8) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "soft rank %0d owes %0d refreshes at its window in cycle %0d", r, credit, start));
         end
       end
     end
@@ -1290,36 +1430,62 @@ module vd_maint_monitor
     // Grants only inside update slots
     foreach (grants[i]) begin
       longint rise;
-      longint pos;
+      longint start;
+      longint n;
+      longint offset;
+      bit     allowed;
+      int     first;
+      int     last;
       rise = longint'(grants[i].rise);
-      if (rise < from || rise >= upto) continue;
-      pos = frame_pos(rise, origin, frame);
-      if (update == 0 || pos < window + drain + 3 || pos > window + update - 1) begin
+      if (rise < ev_from || rise >= ev_to) continue;
+      place(rise, origin, window, start, n, offset);
+      layouts_at(start, first, last);
+      allowed = 1'b0;
+      for (int k = first; k <= last; k++) begin
+        cfg_t c;
+        c = layouts[k].cfg;
+        if (n == 1 && update_slot_len(
+                c
+            ) != 0 && offset >= update_drain(
+                c
+            ) + 3 && offset <= update_slot_len(
+                c
+            ) - 1)
+          allowed = 1'b1;
+      end
+      if (!allowed) begin
         bad++;
         if (verbose)
           fail($sformatf(
-               "grant %0d rises in cycle %0d, frame position %0d", grants[i].kind, rise, pos));
+               "grant %0d rises in cycle %0d, frame position %0d",
+               grants[i].kind,
+               rise,
+               frame_pos(
+                   rise, origin, frame
+               )
+               ));
       end
     end
     return bad;
   endfunction
 
   // ===========================================================================
-  // Frame check over every origin the commit allows
+  // Frame check over every origin the commits allow
   // ===========================================================================
-  // Origins with no violation, from the first maintenance cycle to upto
-  function automatic void feasible_origins(longint upto, output longint lo, output longint hi,
-                                           output int best, output longint best_origin);
+  // Origins of epoch e with no violation, from the first maintenance cycle
+  // to upto
+  function automatic void epoch_origins(int e, longint upto, output longint lo, output longint hi,
+                                        output int best, output longint best_origin);
     longint from;
     lo          = -1;
     hi          = -1;
     best        = -1;
     best_origin = -1;
-    if (!origin_known || !ready) return;
+    if (e < 0 || e >= epochs.size() || !ready) return;
     from = longint'(ready_cycle);
-    for (longint o = longint'(origin_lo); o <= longint'(origin_hi); o++) begin
+    for (longint o = epochs[e].origin_lo; o <= epochs[e].origin_hi; o++) begin
       int bad;
-      bad = frame_violations(o, from, upto, 1'b0);
+      bad = frame_violations(e, o, from, upto, 1'b0);
       if (best < 0 || bad < best) begin
         best        = bad;
         best_origin = o;
@@ -1329,6 +1495,12 @@ module vd_maint_monitor
         hi = o;
       end
     end
+  endfunction
+
+  // Origins of the frame that runs now
+  function automatic void feasible_origins(longint upto, output longint lo, output longint hi,
+                                           output int best, output longint best_origin);
+    epoch_origins(epochs.size() - 1, upto, lo, hi, best, best_origin);
   endfunction
 
   // A soft rank's REF shortly before its SRE belongs to the self-refresh entry
@@ -1420,28 +1592,37 @@ module vd_maint_monitor
     end
   endfunction
 
-  // Close the run: fail when no origin fits every frame rule
+  // Close the run: fail when no origin fits every frame rule of a run of
+  // the frame
   function automatic void finish(longint upto);
     /*verilator no_inline_task*/
-    longint lo;
-    longint hi;
-    int     best;
-    longint best_origin;
+    bit maintained;
     check_ref_overlap();
     check_scrub_phases();
-    if (!origin_known || !ready || !have_cfg) return;
-    if (!cfg.refresh.ref_en && update_slot_len(cfg) == 0) return;
-    feasible_origins(upto, lo, hi, best, best_origin);
-    if (lo < 0) begin
-      fail($sformatf(
-           "no frame origin in cycles %0d to %0d fits the refresh and update rules, the best has %0d violations:",
-           origin_lo,
-           origin_hi,
-           best
-           ));
-      void'(frame_violations(best_origin, longint'(ready_cycle), upto, 1'b1));
-    end else begin
-      $display("maint monitor: frame origin in cycles %0d to %0d fits every rule", lo, hi);
+    if (!ready || !have_cfg) return;
+    maintained = 1'b0;
+    foreach (layouts[k]) begin
+      if (layouts[k].cfg.refresh.ref_en || update_slot_len(layouts[k].cfg) != 0) maintained = 1'b1;
+    end
+    if (!maintained) return;
+    foreach (epochs[e]) begin
+      longint lo;
+      longint hi;
+      int     best;
+      longint best_origin;
+      if (epochs[e].win_to >= 0 && epochs[e].win_to <= longint'(ready_cycle)) continue;
+      epoch_origins(e, upto, lo, hi, best, best_origin);
+      if (lo < 0) begin
+        fail($sformatf(
+             "no frame origin in cycles %0d to %0d fits the refresh and update rules, the best has %0d violations:",
+             epochs[e].origin_lo,
+             epochs[e].origin_hi,
+             best
+             ));
+        void'(frame_violations(e, best_origin, longint'(ready_cycle), upto, 1'b1));
+      end else begin
+        $display("maint monitor: frame origin in cycles %0d to %0d fits every rule", lo, hi);
+      end
     end
   endfunction
 

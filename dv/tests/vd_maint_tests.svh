@@ -277,8 +277,7 @@ task automatic test_commit_slot_len();
 
   // Length of a commit that changes nothing, written after the update slot
   // of window 1, which no refresh slot follows. The frame origin is taken
-  // before the first change of the slot length, because the maintenance
-  // monitor keeps one slot layout.
+  // once, before the first change of the slot length.
   begin
     longint w;
     w     = next_window(1, now_cycle + 100, spread);
