@@ -29,6 +29,7 @@ module vd_maint_monitor
   localparam int LpGrantReq = 5;  // first cycle low of the request to a grant
   localparam int LpGrantAck = 4;  // last acknowledge cycle to a grant
   localparam int MaxReport = 20;
+  localparam int MaintGap = 3;  // maintenance decision to the next of its rank, cycles
 
   typedef struct {
     int              kind;
@@ -93,6 +94,9 @@ module vd_maint_monitor
   longint unsigned last_srx[NumRanks];
   bit srx_seen[NumRanks];
   longint unsigned last_ref_cycle[NumRanks];
+  longint unsigned last_maint[NumRanks];
+  cmd_e last_maint_kind[NumRanks];
+  bit maint_seen[NumRanks];
   span_t sr_spans[NumRanks][$];
   longint unsigned sr_since[NumRanks];
   longint unsigned last_command;
@@ -158,6 +162,7 @@ module vd_maint_monitor
       in_sr[r]       = 1'b0;
       normal_seen[r] = 1'b0;
       srx_seen[r]    = 1'b0;
+      maint_seen[r]  = 1'b0;
       sr_spans[r].delete();
       ref_ncks[r].delete();
       accesses[r].delete();
@@ -347,6 +352,7 @@ module vd_maint_monitor
       normal_seen[rank] = 1'b1;
     end
     check_command(rank, kind, 4 * cycle + phase);
+    if (!is_normal(kind)) check_maint_gap(rank, kind);
 
     if ((kind == CmdRef || kind == CmdSre) && in_scrub[rank]) close_scrub(rank, kind);
     if (kind == CmdPrea && scrub_armed()) open_scrub(rank);
@@ -549,6 +555,25 @@ module vd_maint_monitor
   // ===========================================================================
   // Rules of single commands
   // ===========================================================================
+  // The next maintenance command of a rank is decided three cycles after the
+  // previous one at the earliest, so a PDE follows a REF in cycle f no
+  // earlier than f + 3. The init player's table is left out.
+  function automatic void check_maint_gap(int rank, cmd_e kind);
+    if (ready && maint_seen[rank] && cycle < last_maint[rank] + MaintGap) begin
+      fail($sformatf(
+           "%s of rank %0d %0d cycles after its %s, maintenance commands of a rank are %0d apart",
+           kind.name(),
+           rank,
+           cycle - last_maint[rank],
+           last_maint_kind[rank].name(),
+           MaintGap
+           ));
+    end
+    last_maint[rank]      = cycle;
+    last_maint_kind[rank] = kind;
+    maint_seen[rank]      = 1'b1;
+  endfunction
+
   function automatic void check_command(int rank, cmd_e kind, longint unsigned nck);
     /*verilator no_inline_task*/
     cfg_t alt;
@@ -1560,9 +1585,11 @@ module vd_maint_monitor
       // rank's slot, so a slot followed by an entry keeps its scrub lines
       if (ph.close_kind != CmdRef) want = 0;
 
-      // No scrub phase while tXSDLL of an SRX still runs at the PREA. The
-      // controller counts ceil(tXSDLL / 4) + 1 cycles from the SRX, and a
-      // PREA on the last two of them may go either way.
+      // No scrub phase while tXSDLL of an SRX still runs in the cycle after
+      // the PREA is decided. The controller counts ceil(tXSDLL / 4) + 1
+      // cycles from the cycle after the SRX is decided, so the PREA is at
+      // most that count less one after the SRX at the DFI. A PREA on the
+      // next two cycles may go either way.
       xsdll_cycles = (int'(cfg.timing.xsdll) + 3) / 4 + 1;
       xsdll_edge   = 1'b0;
       if (count_in(ph.rank, CmdSrx, longint'(ph.open) - xsdll_cycles + 1, longint'(ph.open)) != 0)
