@@ -56,6 +56,7 @@ module vd_maint_monitor
   // Runs of one window length: window 0 of frame 0 begins in a cycle of
   // [origin_lo, origin_hi]. Windows that begin in [win_from, win_to) and
   // commands of [ev_from, ev_to) belong to the run, and -1 leaves it open.
+  // A run that follows a change of W begins with window first_n.
   typedef struct {
     longint window;
     longint origin_lo;
@@ -64,6 +65,7 @@ module vd_maint_monitor
     longint win_to;
     longint ev_from;
     longint ev_to;
+    int     first_n;
   } epoch_t;
 
 
@@ -239,7 +241,7 @@ module vd_maint_monitor
     if (old_window == 0 && new_window != 0) begin
       epochs.push_back('{window: new_window, origin_lo: lo + 1 + new_window,
                        origin_hi: hi + 1 + new_window, win_from: lo + 1, win_to: -1,
-                       ev_from: lo + 1, ev_to: -1});
+                       ev_from: lo + 1, ev_to: -1, first_n: -1});
     end else if (old_window != 0 && new_window == 0 && epochs.size() != 0) begin
       epochs[$].win_to = lo + 1;
       epochs[$].ev_to  = hi + 1;
@@ -261,11 +263,14 @@ module vd_maint_monitor
       end
       middle           = (epochs[$].origin_lo + epochs[$].origin_hi) / 2;
       next             = (frame_pos((lo + hi) / 2, middle, 8 * old_window) / old_window + 1) % 8;
+      // The copy may fall anywhere in the commit, so the commands between
+      // its start and the latest first window of the new run are left to
+      // the slot checks of either run
       epochs[$].win_to = lo + 1;
-      epochs[$].ev_to  = start_lo;
+      epochs[$].ev_to  = lo + 1;
       epochs.push_back('{window: new_window, origin_lo: start_lo - next * new_window,
                        origin_hi: start_hi - next * new_window, win_from: start_lo, win_to: -1,
-                       ev_from: start_lo, ev_to: -1});
+                       ev_from: start_hi + 1, ev_to: -1, first_n: int'(next)});
     end
     cfg        = c;
     have_cfg   = 1'b1;
@@ -1277,6 +1282,8 @@ module vd_maint_monitor
     win_to   = (epochs[e].win_to >= 0 && epochs[e].win_to < upto) ? epochs[e].win_to : upto;
     ev_from  = (epochs[e].ev_from > from) ? epochs[e].ev_from : from;
     ev_to    = (epochs[e].ev_to >= 0 && epochs[e].ev_to < upto) ? epochs[e].ev_to : upto;
+    if (epochs[e].first_n >= 0 && origin + epochs[e].first_n * window > win_from)
+      win_from = origin + epochs[e].first_n * window;
     for (int r = 0; r < NumRanks; r++) begin
       zq_gap[r]   = 0;
       zq_phase[r] = 1'b0;
@@ -1416,17 +1423,14 @@ module vd_maint_monitor
         int     first;
         int     newest;
         cfg_t   c;
+        cfg_t   d;
         start = origin + f * frame + 2 * r * window;
         if (start < win_from) continue;
         if (start + window + 4 >= win_to) break;
         layouts_at(start, first, newest);
-        if (first != newest) begin
-          credit = 0;
-          last   = start;
-          continue;
-        end
         c = layouts[first].cfg;
-        if (!c.refresh.ref_en || c.rank_hard[r]) begin
+        d = layouts[newest].cfg;
+        if (!c.refresh.ref_en || c.rank_hard[r] || !d.refresh.ref_en || d.rank_hard[r]) begin
           credit = 0;
           last   = start;
           continue;
