@@ -333,6 +333,74 @@ task automatic test_commit_slot_len();
 endtask
 
 // ===========================================================================
+// commit_window_len: commits that change a nonzero window under traffic
+// ===========================================================================
+// W alternates between two lengths, each commit written at a different
+// distance into the frame. The window that holds the commit's copy takes the
+// new length, its end is held until seven cycles after the copy, and the
+// frame runs on from there. The maintenance monitor must find an origin for
+// the frame after every change, and every hard rank keeps its refresh slots.
+task automatic test_commit_window_len();
+  /*verilator no_inline_task*/
+  cfg_t                  cfg   [2];
+  logic   [NumPorts-1:0] ports;
+  longint                frame;
+
+  cfg[0] = maint_cfg("h3s1", 240, 1'b0, 32);
+  cfg[1] = maint_cfg("h3s1", 290, 1'b0, 32);
+  start_watchdog(400000);
+  check_frame_condition(cfg[0]);
+  check_frame_condition(cfg[1]);
+
+  bring_up(cfg[0]);
+  preload_all(1, 8);
+  ports = '0;
+  for (int p = 0; p < NumPorts; p++) ports[p] = cfg[0].port[p].enable && cfg[0].port[p].hard;
+  start_background(ports, 1, 8);
+  frame = 8 * frame_window(cfg[0]);
+  wait_until(now_cycle + 2 * frame);
+
+  for (int k = 0; k < 6; k++) begin
+    cfg_t        next;
+    int unsigned refs        [NumRanks];
+    longint      lo;
+    longint      hi;
+    int          best;
+    longint      best_origin;
+    next = cfg[(k+1)%2];
+    commit_written_at(next, now_cycle + 40 + 211 * k);
+    $display("commit_window_len: W %0d from a commit in cycles %0d to %0d", frame_window(next),
+             commit_lo, commit_hi);
+    for (int r = 0; r < NumRanks; r++) refs[r] = u_maint.commands(r, CmdRef);
+    wait_until(now_cycle + 3 * 8 * frame_window(next));
+
+    u_maint.feasible_origins(longint'(now_cycle), lo, hi, best, best_origin);
+    test_check(lo >= 0, $sformatf(
+               "commit %0d: no frame origin fits the window of %0d cycles, the best has %0d violations",
+               k,
+               frame_window(
+                   next
+               ),
+               best
+               ));
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!next.rank_hard[r]) continue;
+      test_check(u_maint.commands(r, CmdRef) >= refs[r] + 2, $sformatf(
+                 "commit %0d: rank %0d took %0d REF in three frames",
+                 k,
+                 r,
+                 u_maint.commands(
+                     r, CmdRef
+                 ) - refs[r]
+                 ));
+    end
+  end
+
+  stop_background();
+  check_max_latency();
+endtask
+
+// ===========================================================================
 // refresh_random: hard_random with refresh and the update slot on
 // ===========================================================================
 task automatic test_refresh_random();

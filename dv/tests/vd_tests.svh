@@ -29,6 +29,7 @@ initial begin
     "commit_traffic":    test_commit_traffic();
     "commit_refused":    test_commit_refused();
     "commit_slot_len":   test_commit_slot_len();
+    "commit_window_len": test_commit_window_len();
     "reset_core":        test_reset_core();
     "reset_apb":         test_reset_apb();
     "random_timing":     test_random_timing();
