@@ -655,7 +655,7 @@ task automatic test_bound_pd_exit();
         cfg, 1, u_bound.last_class[1]));
     if (pde < 0 || pdx < pde || pde - longint'(CmdDelay) >= first) continue;
     met++;
-    note_term("PDE decision after start, cycles", pde - longint'(CmdDelay) - longint'(r.start), 1);
+    note_term("PDE decision after start, cycles", pde - longint'(CmdDelay) - longint'(r.start), 2);
     note_term("first command after start + V, cycles (T_pd)",
               first - (longint'(r.start) + EventGap), power_term(cfg, b));
     note_term("latency, cycles", u_bound.last_latency[1], class_bound(cfg, 1, u_bound.last_class[1]
