@@ -941,12 +941,20 @@ package vd_ref_pkg;
   // Power-down exit term T_pd that the commit adds to BOUND, with W_pa of
   // four ranks because PD_EN makes every rank compete
   function automatic int pd_exit_cycles(cfg_t cfg);
+    return pd_exit_term(cfg, 4 * NumRanks + 1);
+  endfunction
+
+  // T_pd for a level 2 wait of w_pa nCK. The PDE is decided on clock
+  // 4 (S + 2) + 3 at the latest, the PDX three cycles after it at the
+  // earliest, and the first command three cycles after the PDX.
+  function automatic int pd_exit_term(cfg_t cfg, int w_pa);
     int cke;
     int xp;
-    cke = (cfg.timing.cke > 5) ? int'(cfg.timing.cke) : 5;
-    xp  = (cfg.timing.xp > 7) ? int'(cfg.timing.xp) : 7;
-    return (cke + xp + 4 * NumRanks + 3) / 4 + (cfg.pwr.lp_en ? ((int'(
-        cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4) : 0);
+    int lp;
+    cke = (cfg.timing.cke > 9) ? int'(cfg.timing.cke) : 9;
+    xp  = (cfg.timing.xp > 11) ? int'(cfg.timing.xp) : 11;
+    lp  = (int'(cfg.pwr.lp_wakeup_cycles) + 2 > 4) ? int'(cfg.pwr.lp_wakeup_cycles) + 2 : 4;
+    return (cke + xp + w_pa + 3 + 3) / 4 + (cfg.pwr.lp_en ? lp : 0);
   endfunction
 
   // Code a commit of this shadow configuration returns, with STATUS.CKE_LOW
@@ -1285,12 +1293,12 @@ package vd_ref_pkg;
 
   // Time until a rank can be precharged after its last command, nCK
   function automatic int close_time(timing_t t);
-    return max2(max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3, 4);
+    return max2(max3(t.ras, t.rtp, int'(t.cwl) + 4 + int'(t.wr)) + 3, 8);
   endfunction
 
   // Power-down wake-up allowance inside a refresh slot
   function automatic int slot_wake(cfg_t cfg);
-    return ceil4(int'(cfg.timing.cke) + int'(cfg.timing.xp)) + 8 +
+    return ceil4(int'(cfg.timing.cke) + int'(cfg.timing.xp)) + 11 +
         (cfg.pwr.lp_en ? int'(cfg.pwr.lp_wakeup_cycles) : 0);
   endfunction
 
@@ -1300,7 +1308,7 @@ package vd_ref_pkg;
     timing_t t;
     int      nck;
     t = cfg.timing;
-    nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 8) + max2(t.rfc, 8) +
+    nck = close_time(t) + 2 * MaintWpa + max2(t.rp, 12) + max2(t.rfc, 12) +
         (cfg.refresh.zq_en ? int'(t.zqcs) + MaintWpa : 0) + scrub_slot_nck(cfg);
     return ceil4(nck) + (cfg.pwr.pd_en[rank] ? slot_wake(cfg) : 0);
   endfunction
@@ -1321,7 +1329,7 @@ package vd_ref_pkg;
 
   // Self-refresh exit inside an update slot, X_upd
   function automatic int update_sr_exit(cfg_t cfg);
-    return ceil4(MaintWpa + int'(cfg.timing.xs)) + 2;
+    return ceil4(MaintWpa + int'(cfg.timing.xs)) + 3;
   endfunction
 
   // Quiet time before the DFI low-power request, D_lp
@@ -1372,8 +1380,7 @@ package vd_ref_pkg;
   endfunction
 
   function automatic int power_term(cfg_t cfg, bound_terms_t b);
-    return ceil4(max2(cfg.timing.cke, 5) + max2(cfg.timing.xp, 7) + b.w_pa - 1) +
-        (cfg.pwr.lp_en ? max2(int'(cfg.pwr.lp_wakeup_cycles) + 2, 4) : 0);
+    return pd_exit_term(cfg, b.w_pa);
   endfunction
 
   // Terms that apply to a request of a rank under this configuration
@@ -1632,7 +1639,7 @@ package vd_ref_pkg;
   // Scrub lines of a refresh slot with the request pipeline around them, nCK
   function automatic int scrub_slot_nck(cfg_t cfg);
     if (!ScrubEnable || !cfg.refresh.scrub_en || cfg.refresh.scrub_count == 0) return 0;
-    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg) + 16;
+    return int'(cfg.refresh.scrub_count) * scrub_line_time(cfg) + 24;
   endfunction
 
   // Walk position of a rank, a line index that counts bank group, bank, line
