@@ -523,7 +523,7 @@ checked.
      - PdBudget
      - A rank with its RANK_HARD and PD_EN bits set has BOUND + E greater than
        BUDGET, where E is the power-down exit term T_pd of the interface
-       specification, section 12.5: ceil((max(CKE, 5) + max(XP, 7) + 16) / 4),
+       specification, section 12.5: ceil((max(CKE, 9) + max(XP, 11) + 20) / 4),
        plus max(LP_WAKEUP_CYCLES + 2, 4) if LP_EN is set
    * - 7
      - Busy

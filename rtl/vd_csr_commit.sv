@@ -347,9 +347,13 @@ module vd_csr_commit
   logic [8:0] exit_nck;
   logic [8:0] exit_cycles;
 
-  // The exit waits at least 5 nCK of tCKE and 7 of tXP as the power unit
-  // counts them, then one level 2 turn of 17 nCK for the PDX itself.
-  localparam logic [8:0] ExitTurnNck = 9'd16;
+  // The PDX is decided three cycles after the PDE at the earliest, and the
+  // first command three cycles after the PDX, so tCKE counts at least 9 nCK
+  // and tXP at least 11. One level 2 turn of 17 nCK for the PDX and the
+  // request register's cycle before the PDE give the constant.
+  localparam logic [8:0] ExitTurnNck = 9'd20;
+  localparam logic [8:0] CkeLeast = 9'd9;
+  localparam logic [8:0] XpLeast = 9'd11;
   localparam logic [8:0] LpSettle = 9'd2;
   localparam logic [8:0] LpLeast = 9'd4;
 
@@ -358,8 +362,8 @@ module vd_csr_commit
   logic [8:0] lp_cycles;
 
   always_comb begin
-    cke_nck     = (shadow_i.timing.cke < 8'd5) ? 9'd5 : 9'(shadow_i.timing.cke);
-    xp_nck      = (shadow_i.timing.xp < 8'd7) ? 9'd7 : 9'(shadow_i.timing.xp);
+    cke_nck     = (9'(shadow_i.timing.cke) < CkeLeast) ? CkeLeast : 9'(shadow_i.timing.cke);
+    xp_nck      = (9'(shadow_i.timing.xp) < XpLeast) ? XpLeast : 9'(shadow_i.timing.xp);
     exit_nck    = cke_nck + xp_nck + ExitTurnNck;
     exit_cycles = (exit_nck + 9'd3) >> 2;
     lp_cycles   = 9'(shadow_i.pwr.lp_wakeup_cycles) + LpSettle;

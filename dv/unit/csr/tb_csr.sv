@@ -285,9 +285,9 @@ module tb_csr;
     int cke_nck;
     int xp_nck;
     int lp_cycles;
-    cke_nck        = (int'(c.timing.cke) < 5) ? 5 : int'(c.timing.cke);
-    xp_nck         = (int'(c.timing.xp) < 7) ? 7 : int'(c.timing.xp);
-    pd_exit_cycles = (cke_nck + xp_nck + 17 - 1 + 3) / 4;
+    cke_nck        = (int'(c.timing.cke) < 9) ? 9 : int'(c.timing.cke);
+    xp_nck         = (int'(c.timing.xp) < 11) ? 11 : int'(c.timing.xp);
+    pd_exit_cycles = (cke_nck + xp_nck + 17 + 3 + 3) / 4;
     if (c.pwr.lp_en) begin
       lp_cycles = int'(c.pwr.lp_wakeup_cycles) + 2;
       pd_exit_cycles += (lp_cycles < 4) ? 4 : lp_cycles;
