@@ -592,3 +592,151 @@ the expressions it replaces. The findings and their resolutions are below.
      - The text gives three stages for the slot lengths, against six in
        the RTL (seven with the split first stage).
      - The text gives the lag of section 14.1.
+
+8 Issue stage
+=============
+
+The plan for the issue stage (architecture, section 4.1) was reviewed before
+design work by working concrete cases through the plan. The two findings are
+below with the tests that cover them.
+
+.. list-table:: Issue stage, plan review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 14
+     - Soft bank B is open at row X. The PRE of a miss to B is decided in
+       cycle c - 1, and a new line to row X of B enters the pool then. In c
+       the pool still sees B open and registers the line as a row-hit CAS,
+       which a drop rule of one cycle passes in c + 1. The same holds after
+       the last PREA of an update slot, and for a hard head after a PREA.
+     - high
+     - Every source applies the command in its issue register copy to its
+       next pick. The arbiter drops a candidate whose bank took a PRE or ACT,
+       or whose rank took a maintenance command, in either of the two
+       previous cycles. vd_hcmd compares a line accepted in cycle S against
+       rows that include a PRE or PREA decided in S - 1.
+     - stage_soft_pre_reopen, stage_upd_prea, stage_ref_prea,
+       stage_hard_prea_accept, unit_soft (reopen case), unit_hcmd (PREA in
+       the cycle before an acceptance), the device model in every test
+   * - 15
+     - A drop rule that drops every candidate of a rank after its CAS lets
+       one soft rank issue a CAS only every other cycle (50 percent against
+       the 70 percent of target 4), and hard PRE/ACT candidates lose the
+       every-cycle eligibility that W_pa relies on.
+     - medium
+     - A candidate is dropped when it issued in the previous cycle, when its
+       bank took a PRE or ACT in either of the two previous cycles, or when
+       its rank took a maintenance command in either of them. A CAS to
+       another bank of the rank is never dropped.
+     - stage_b2b_cas, unit_arb, target4_stream (83.1 percent),
+       target2_inphase and target2_random (0.667)
+
+The RTL of the stage was then read by a reviewer who had no part in it,
+working the same cases cycle by cycle through vd_arb, vd_hcmd, vd_soft, the
+maintenance units, vd_dp, the scrubber and vd_dfi, and running the hazard
+tests on the merged design. No path to a CAS on a closed bank, no command
+issued twice, no acknowledged or lost maintenance request and no stale
+scrubber candidate was found, and the write line still meets WrLineDelay 4.
+The two findings are below.
+
+.. list-table:: Issue stage, RTL review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - A hard request is accepted in cycle S while its rank's PDE sits in the
+       request register of vd_pwr. The PDE is decided in S + 2, acknowledged
+       in S + 3, the PDX follows in S + 5 at the earliest and the first
+       command three cycles after it. The exit term of section 12.5, derived
+       for a PDE in S + 1, is exceeded by one cycle (10 against 9).
+     - high
+     - The term is derived again for the request register, the three-cycle
+       maintenance gap and the two-cycle drop after the PDX:
+       ceil((max(tCKE, 9) + max(tXP, 11) + W_pa + 3) / 4), 10 cycles at
+       DDR4-3200. The commit's PdBudget check, the reference model and the
+       register description use it. Withdrawing a registered PDE when work
+       arrives was tried and dropped, because the power bench then saw a PDE
+       decided inside a slot hold.
+     - bound_pd_exit (PDE two cycles after the start, exit term reached
+       7 of 10), commit_refused, unit_csr
+   * - 2
+     - The first request of a refresh slot now reaches the arbiter two cycles
+       into the slot, so several frame origins fit the DFI trace and
+       bound_refresh_scrub finds no request held by a whole slot.
+     - medium
+     - The maintenance monitor checks each slot against the configuration
+       active when its window begins and follows a window change through
+       the held window start, which pins the frame origin again.
+     - bound_refresh_scrub, commit_slot_len, commit_window_len
+
+9 Soft intake order for bursts
+==============================
+
+A change of the soft pool's intake order for target 3 under 1 KiB bursts
+(lines that continue the last line's direction and spread over bank groups
+taken first in both builds, a hold on lines that need another row of a
+waiting bank, and the rank's first offered CAS as the bank-group reference
+of the pool order) was read by a reviewer who had no part in it. The
+findings below led to the change being taken back, so none of them is in
+this version. The test of the burst pattern on a spread map,
+target3_burst_bg, stays in the suite and fails (known issues).
+
+.. list-table:: Soft intake order review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - The unit bench counted the wait bound's RMW term from the pool's own
+       busy flag, so a fault that releases shared RMW entries 40 cycles late
+       passed the bench.
+     - medium
+     - Change taken back. A new attempt counts the term from the bench's own
+       partial-write count only.
+     - unit_soft
+   * - 2
+     - BUILD=min, pool stalled. Row-5 reads of port 5 and row-9 reads of
+       port 7 to one bank, and one read of port 6 to another bank of the
+       group. The port-6 line moves the group's reference bank, so all four
+       row-9 lines are taken while a row-5 line waits, against the rule the
+       change added to section 16.4.
+     - medium
+     - Change taken back. A new attempt keeps the reference per rank and
+       bank, with a count of waiting lines.
+     - none in this version
+   * - 3
+     - Full build. A QoS-15 read arriving behind 30 spread QoS-0 writes was
+       taken as the 23rd line instead of the 7th, because the intake tiers
+       ignore AxQOS and a line ages only in the pool.
+     - medium
+     - Change taken back. A new attempt limits the tiers to the ports at the
+       highest QoS offered.
+     - qos_aging covers the pool only
+   * - 4
+     - The intake loop through a search of 32 pool entries and the use of
+       the offered candidate as the pool order's reference added failing
+       paths to vd_soft (-45.6 ps alone at 2.5 ns).
+     - medium
+     - Change taken back.
+     - make synth
+   * - 5
+     - The four-port build's wait bound is never checked, because the unit
+       recipe passes no port count and the soft bench names ports 6 and 7.
+     - low
+     - Open, listed in the known issues.
+     - none
