@@ -6,8 +6,9 @@ Known issues
 ============
 
 Version 1.0 has every feature of the requirements and no known data
-corruption or hang. It is not yet a release, because one test still fails in
-both builds (``target3_burst``). The items below are the tests that fail,
+corruption or hang. It is not yet a release, because target 3 is missed under 1 KiB bursts in
+both builds (``target3_burst``, ``target3_burst_bg``) and the whole
+controller misses 400 MHz in synthesis. The items below are the tests that fail,
 the targets that are missed and the weaknesses found by review or by probes,
 each with its reason. A failing test stays in the regression, marked
 ``xfail`` in its list, and does not stop CI. Figures name the make target
@@ -37,6 +38,20 @@ The table lists the tests that fail on this version.
        which holds a read burst behind a write burst. In BUILD=min two write
        bursts to two rows of one bank still take a PRE and ACT per line, up
        to 554 cycles per pair.
+   * - ``target3_burst_bg`` seed 1, full build and BUILD=min
+     - The same burst pattern on a soft map that spreads consecutive lines
+       over the four bank groups. CKE-low residency of rank 3 is 77.1 % in
+       the full build and 70.0 % in BUILD=min against 85 %, with no
+       wide-register load in an idle cycle (``make test
+       TEST=target3_burst_bg SEED=1``). Section 13 of the specification
+       gives the awake-time budget of a period on this map, 211 nCK at
+       85 %. The pool serves a write burst and a read burst of the two
+       ports in turn at WR_HIGH 16 and pairs CAS commands of one bank group
+       at tCCD_L, and BUILD=min opens one bank at a time. A change of the
+       intake order reached 81.1 % and 78.4 % but was taken back after its
+       review (design review, section 9). The losses it left were the
+       one-port write buffer of the AXI port, whose WR data fetch delays
+       the store of a burst's last lines, and the refresh slots with ZQCS.
 
 1.2 Missed targets
 ------------------
@@ -67,7 +82,8 @@ The table lists the requirements' figures that are not met.
        command and maintenance events by a cycle and changes terms of
        section 12 of the specification, and was not done.
    * - Target 3 under a 1 KiB burst pattern
-     - See ``target3_burst`` above. The other two idle patterns meet it.
+     - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
+       idle patterns meet it.
 
 1.3 Weaknesses
 --------------
@@ -84,7 +100,7 @@ failing test shows.
    * - Latency bound
      - The bound is safe but large (140 cycles for an open read without
        maintenance, 994 with refresh, ZQ and an update slot of 256 cycles,
-       1173 with one scrub line and power-down, ``make bound``). The
+       1179 with one scrub line and power-down, ``make bound``). The
        worst-case tests reach the CAS wait term C_rd to 0.19 and C_wr to
        0.16 (``bound_cas_wait_rd``, ``bound_cas_wait_wr``). The derivation
        adds the own rank's hold after the turns of the other ranks and
@@ -105,7 +121,7 @@ failing test shows.
        (depth 11) check it over two and one steps. ``make formal-deep``
        checks depths 24 and 18, and ``make formal-induction`` (17 to 31
        minutes) is outside CI.
-   * - BUILD=min intake with partial writes
+   * - Soft intake with partial writes
      - With three or more soft ports, each line taken while a waiting partial
        write is kept out by full RMW entries can let up to N - 2 more lines
        of other ports ahead of it (section 16.4 of the specification). The
@@ -120,12 +136,25 @@ failing test shows.
        monitor learns of a lost scrub read from the test rather than working
        it out itself.
    * - tREFPDEN
-     - The timing set holds no tREFPDEN. The power unit keeps a PDE two
+     - The timing set holds no tREFPDEN. The power unit keeps a PDE three
        cycles after its rank's REF, and the device model checks 2 nCK.
    * - Gaps with a soft rank
      - A soft rank's candidates cannot be seen at the DFI, so on map h3s1
        the target 2 tests count bus gaps while every rank has a candidate
        but do not fail on them.
+   * - Soft bench, four ports and BUILD=min
+     - The unit recipe of the Makefile passes no port count, and the soft
+       bench names ports 6 and 7, so the intake wait bound of the four-port
+       build is checked at the top level only, where no monitor counts it.
+       In BUILD=min the bench's reopen case (a line to the row that a PRE
+       closes in the cycle it enters the pool) cannot fail, because the
+       older line's ACT always comes first in arrival order. The full build
+       and ``stage_soft_pre_reopen`` cover that hazard.
+   * - Hard head timing
+     - vd_hcmd applies its issue register copy to the offered head, which
+       puts about 0.5 ns of logic in front of the candidate evaluation of
+       vd_arb. The arbiter's own synthesis constraints model its inputs as
+       registers (200 ps), so only the whole-controller run times this path.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
