@@ -159,8 +159,9 @@ failing test shows.
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
    * - File size
-     - vd_arb.sv holds about 650 lines of logic, a little above the split
-       guide of about 600.
+     - vd_arb.sv and vd_timing_state.sv hold about 690 and 710 lines of
+       logic, above the split guide of about 600, after the issue register
+       copies and the precomputed candidate evaluation were added.
    * - Four-port build in coverage
      - ``make coverage`` runs the full:4 lines of ``dv/tests/ports4.list``.
        Its min:4 lines run in the simulator only, because their build costs
