@@ -560,6 +560,23 @@ module vd_arb
     return index;
   endfunction
 
+  function automatic logic [Ranks-1:0] first_onehot(input logic [Ranks-1:0] vec,
+                                                    input rank_idx_t start);
+    logic [Ranks-1:0] onehot;
+    logic             found;
+    onehot = '0;
+    found  = 1'b0;
+    for (int i = 0; i < Ranks; i++) begin
+      rank_idx_t r;
+      r = start + rank_idx_t'(i);
+      if (vec[r] && !found) begin
+        onehot[r] = 1'b1;
+        found     = 1'b1;
+      end
+    end
+    return onehot;
+  endfunction
+
   phase_mask_t [Ranks-1:0] cas_first;
 
   always_comb begin
@@ -575,40 +592,50 @@ module vd_arb
   // with the search for the rank in turn, which then only selects one.
   always_comb begin
     logic      [Ranks-1:0] go_for;
-    rank_idx_t             rank_for[Ranks];
+    rank_idx_t             rank_for [Ranks];
+    logic      [Ranks-1:0] grant_for[Ranks];
+    logic      [Ranks-1:0] turn_sel;
 
     turn_rank = first_from(cas_has, turn_q);
+    turn_sel  = first_onehot(cas_has, turn_q);
 
     for (int t = 0; t < Ranks; t++) begin
       logic [Ranks-1:0] others;
-      others      = cas_has & ~(Ranks'(1) << t);
-      go_for[t]   = 1'b0;
-      rank_for[t] = rank_idx_t'(t);
+      others       = cas_has & ~(Ranks'(1) << t);
+      go_for[t]    = 1'b0;
+      rank_for[t]  = rank_idx_t'(t);
+      grant_for[t] = '0;
       if (cas_has == '0) begin
         go_for[t] = 1'b0;
       end else if (cas_follow[t]) begin
-        go_for[t] = cas_iss[t];
+        go_for[t]    = cas_iss[t];
+        grant_for[t] = cas_iss[t] ? (Ranks'(1) << t) : '0;
       end else if ((others & cas_follow & cas_iss) != '0) begin
-        go_for[t]   = 1'b1;
-        rank_for[t] = first_from(others & cas_follow & cas_iss, rank_idx_t'(t));
+        go_for[t]    = 1'b1;
+        rank_for[t]  = first_from(others & cas_follow & cas_iss, rank_idx_t'(t));
+        grant_for[t] = first_onehot(others & cas_follow & cas_iss, rank_idx_t'(t));
       end else if ((others & cas_follow) != '0) begin
         // A rank that can follow waits for its phase in a later cycle
         go_for[t] = 1'b0;
       end else if (cas_iss[t]) begin
-        go_for[t] = 1'b1;
+        go_for[t]    = 1'b1;
+        grant_for[t] = Ranks'(1) << t;
       end else if ((others & cas_iss) != '0) begin
-        go_for[t]   = 1'b1;
-        rank_for[t] = first_from(others & cas_iss, rank_idx_t'(t));
+        go_for[t]    = 1'b1;
+        rank_for[t]  = first_from(others & cas_iss, rank_idx_t'(t));
+        grant_for[t] = first_onehot(others & cas_iss, rank_idx_t'(t));
       end
     end
 
     cas_go    = go_for[turn_rank];
     cas_rank  = rank_for[turn_rank];
 
+    // One-hot grant, selected by the one-hot turn
+    cas_grant = '0;
+    for (int t = 0; t < Ranks; t++) cas_grant = cas_grant | (turn_sel[t] ? grant_for[t] : '0);
+
     cas_phase = '0;
-    for (int r = 0; r < Ranks; r++) begin
-      if (cas_go && cas_rank == rank_idx_t'(r)) cas_phase = cas_first[r];
-    end
+    for (int r = 0; r < Ranks; r++) cas_phase = cas_phase | (cas_grant[r] ? cas_first[r] : '0);
     cas_keep  = cas_next_live[cas_rank] && !(kept_q && turn_rank == turn_q) &&
                 !((cas_pick_slot[cas_rank].cmd == CmdWr) && !cas_next_wr[cas_rank]);
 
@@ -626,7 +653,7 @@ module vd_arb
   // ===========================================================================
   // Level 2 and level 1: PRE, ACT and maintenance
   // ===========================================================================
-  rank_idx_t pa_ptr_q, pa_ptr_d, pa_rank;
+  rank_idx_t pa_ptr_q, pa_ptr_d, pa_next;
   logic                                 pa_go;
 
   // Each rank's PRE/ACT outcome is prepared for every phase the CAS may take,
@@ -646,11 +673,11 @@ module vd_arb
   end
 
   // Level 2 is run for every outcome of the CAS (rank c on phase q, or no
-  // CAS), and the CAS grant and phase then select one result with an AND-OR.
+  // CAS), and the CAS grant and the first phase of the granted rank then
+  // select one result with an AND-OR.
   typedef struct packed {
-    logic        go;
-    rank_idx_t   rank;
-    phase_mask_t phase;
+    logic [Ranks-1:0] grant;
+    phase_mask_t      phase;
   } pa_pick_t;
 
   function automatic pa_pick_t pa_outcome(input logic cas, input int unsigned cas_rank_at,
@@ -662,26 +689,30 @@ module vd_arb
       first[r] = pa_first[r][cas?cas_phase_at : NumPhases];
       elig[r]  = pa_has[r] && (first[r] != '0) && !(cas && (cas_rank_at == r) && pa_clash[r]);
     end
-    pick.go    = (elig != '0);
-    pick.rank  = first_from(elig, pa_ptr_q);
-    pick.phase = pick.go ? first[pick.rank] : '0;
+    pick.grant = first_onehot(elig, pa_ptr_q);
+    pick.phase = '0;
+    for (int r = 0; r < Ranks; r++) pick.phase = pick.phase | (pick.grant[r] ? first[r] : '0);
     return pick;
   endfunction
 
   always_comb begin
     pa_pick_t pick;
 
-    pick = cas_go ? '0 : pa_outcome(1'b0, 0, 0);
+    pick = (cas_grant == '0) ? pa_outcome(1'b0, 0, 0) : '0;
     for (int c = 0; c < Ranks; c++) begin
       for (int q = 0; q < NumPhases; q++) begin
-        pick = pick | ((cas_grant[c] && cas_phase[q]) ? pa_outcome(1'b1, c, q) : '0);
+        pick = pick | ((cas_grant[c] && cas_first[c][q]) ? pa_outcome(1'b1, c, q) : '0);
       end
     end
 
-    pa_go    = pick.go;
-    pa_rank  = pick.rank;
+    pa_grant = pick.grant;
     pa_phase = pick.phase;
-    pa_ptr_d = pa_go ? pa_rank + rank_idx_t'(1) : pa_ptr_q;
+    pa_go    = (pa_grant != '0);
+    pa_next  = '0;
+    for (int r = 0; r < Ranks; r++) begin
+      pa_next = pa_next | (pa_grant[r] ? rank_idx_t'(r + 1) : '0);
+    end
+    pa_ptr_d = pa_go ? pa_next : pa_ptr_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -699,98 +730,90 @@ module vd_arb
   // ===========================================================================
   // Decision by rank
   // ===========================================================================
+  // Each rank's offer carries its whole command, read from the slots and the
+  // heads before the decision, so the grant and the phase only select one.
+  // The hard heads reach this unit late, and a head looked up by the
+  // decided slot would put their mux behind the decision.
+  payload_t [Ranks-1:0][1:0] cas_payload;
+  row_t     [Ranks-1:0][1:0] pa_row;
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      cas_offer[r]       = '0;
-      cas_offer[r].valid = cas_has[r];
-      cas_offer[r].cmd   = cas_pick_slot[r].cmd;
-      cas_offer[r].rank  = rank_t'(r);
-      cas_offer[r].bg    = cas_pick_slot[r].bg;
-      cas_offer[r].ba    = cas_pick_slot[r].ba;
-      cas_offer[r].src   = cas_pick_slot[r].src;
-      cas_offer[r].id    = PoolIdxWidth'(cas_pick_slot[r].id);
+      for (int k = 0; k < 2; k++) begin
+        req_idx_t cas_id, pa_id;
+        cas_id = cas_slot_q[r][k].id;
+        pa_id  = pa_slot_q[r][k].id;
+        if (cas_slot_q[r][k].src == SrcHard) begin
+          cas_payload[r][k] = '{
+              row: hard_i[cas_id].row,
+              col: hard_i[cas_id].col,
+              tag: hard_i[cas_id].tag
+          };
+        end else begin
+          cas_payload[r][k] = soft_cas_q[r][k];
+        end
+        if (pa_slot_q[r][k].src == SrcHard) begin
+          pa_row[r][k] = hard_i[pa_id].row;
+        end else begin
+          pa_row[r][k] = soft_pa_q[r][k].row;
+        end
+      end
+    end
+  end
 
-      pa_offer[r]        = '0;
-      pa_offer[r].valid  = pa_has[r];
-      pa_offer[r].rank   = rank_t'(r);
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      payload_t cas_load;
+      cas_load = cas_payload[r][cas_alt[r]];
+
+      cas_offer[r] = '0;
+      cas_offer[r].valid = cas_has[r];
+      cas_offer[r].cmd = cas_pick_slot[r].cmd;
+      cas_offer[r].rank = rank_t'(r);
+      cas_offer[r].bg = cas_pick_slot[r].bg;
+      cas_offer[r].ba = cas_pick_slot[r].ba;
+      cas_offer[r].row = cas_load.row;
+      cas_offer[r].col = cas_load.col;
+      cas_offer[r].tag = cas_load.tag;
+      cas_offer[r].src = cas_pick_slot[r].src;
+      cas_offer[r].id = (cas_pick_slot[r].src == SrcHard) ? PoolIdxWidth'(cas_pick_slot[r].id) : '0;
+
+      pa_offer[r] = '0;
+      pa_offer[r].valid = pa_has[r];
+      pa_offer[r].rank = rank_t'(r);
       if (pa_maint[r]) begin
         pa_offer[r].cmd = maint_slot_q[r].req.cmd;
         pa_offer[r].bg  = maint_slot_q[r].req.bg;
         pa_offer[r].ba  = maint_slot_q[r].req.ba;
+        pa_offer[r].row = maint_slot_q[r].req.row;
         pa_offer[r].src = SrcMaint;
       end else begin
         pa_offer[r].cmd = pa_pick_slot[r].cmd;
         pa_offer[r].bg  = pa_pick_slot[r].bg;
         pa_offer[r].ba  = pa_pick_slot[r].ba;
+        pa_offer[r].row = pa_row[r][pa_alt[r]];
         pa_offer[r].src = pa_pick_slot[r].src;
-        pa_offer[r].id  = PoolIdxWidth'(pa_pick_slot[r].id);
+        pa_offer[r].id  = (pa_pick_slot[r].src == SrcHard) ? PoolIdxWidth'(pa_pick_slot[r].id) : '0;
       end
-
-      cas_grant[r] = cas_go && (cas_rank == rank_idx_t'(r));
-      pa_grant[r]  = pa_go && (pa_rank == rank_idx_t'(r));
     end
   end
 
   // ===========================================================================
   // Decided commands
   // ===========================================================================
-  req_idx_t cas_req, pa_req;
-
-  assign cas_req = cas_pick_slot[cas_rank].id;
-  assign pa_req  = pa_pick_slot[pa_rank].id;
-
   always_comb begin
     cas_issue = '0;
-    if (cas_go) begin
-      cas_issue.valid = 1'b1;
-      cas_issue.cmd   = cas_pick_slot[cas_rank].cmd;
-      cas_issue.phase = phase_index(cas_phase);
-      cas_issue.rank  = rank_t'(cas_rank);
-      cas_issue.bg    = cas_pick_slot[cas_rank].bg;
-      cas_issue.ba    = cas_pick_slot[cas_rank].ba;
-      cas_issue.src   = cas_pick_slot[cas_rank].src;
-      if (cas_pick_slot[cas_rank].src == SrcHard) begin
-        cas_issue.row = hard_i[cas_req].row;
-        cas_issue.col = hard_i[cas_req].col;
-        cas_issue.tag = hard_i[cas_req].tag;
-        cas_issue.id  = PoolIdxWidth'(cas_req);
-      end else begin
-        cas_issue.row = soft_cas_q[cas_rank][cas_alt[cas_rank]].row;
-        cas_issue.col = soft_cas_q[cas_rank][cas_alt[cas_rank]].col;
-        cas_issue.tag = soft_cas_q[cas_rank][cas_alt[cas_rank]].tag;
-      end
-    end
-
-    pa_issue = '0;
-    if (pa_go) begin
-      pa_issue.valid = 1'b1;
-      pa_issue.phase = phase_index(pa_phase);
-      pa_issue.rank  = rank_t'(pa_rank);
-      if (pa_maint[pa_rank]) begin
-        pa_issue.cmd = maint_slot_q[pa_rank].req.cmd;
-        pa_issue.bg  = maint_slot_q[pa_rank].req.bg;
-        pa_issue.ba  = maint_slot_q[pa_rank].req.ba;
-        pa_issue.row = maint_slot_q[pa_rank].req.row;
-        pa_issue.src = SrcMaint;
-      end else begin
-        pa_issue.cmd = pa_pick_slot[pa_rank].cmd;
-        pa_issue.bg  = pa_pick_slot[pa_rank].bg;
-        pa_issue.ba  = pa_pick_slot[pa_rank].ba;
-        pa_issue.src = pa_pick_slot[pa_rank].src;
-        if (pa_pick_slot[pa_rank].src == SrcHard) begin
-          pa_issue.row = hard_i[pa_req].row;
-          pa_issue.id  = PoolIdxWidth'(pa_req);
-        end else begin
-          pa_issue.row = soft_pa_q[pa_rank][pa_alt[pa_rank]].row;
-        end
-      end
-    end
-
+    pa_issue  = '0;
     for (int r = 0; r < Ranks; r++) begin
-      maint_ack[r] = pa_go && pa_maint[r] && (pa_rank == rank_idx_t'(r));
+      cas_issue    = cas_issue | (cas_grant[r] ? cas_offer[r] : '0);
+      pa_issue     = pa_issue | (pa_grant[r] ? pa_offer[r] : '0);
+      maint_ack[r] = pa_grant[r] && pa_maint[r];
     end
+    cas_issue.valid = (cas_grant != '0);
+    cas_issue.phase = phase_index(cas_phase);
+    pa_issue.valid  = (pa_grant != '0);
+    pa_issue.phase  = phase_index(pa_phase);
   end
-
 
   // ===========================================================================
   // Issue register
