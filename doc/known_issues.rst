@@ -65,22 +65,23 @@ The table lists the requirements' figures that are not met.
    * - Target
      - Status
    * - 400 MHz, whole controller
-     - Missed after three attempts. ``make synth`` of the eight-port
-       controller reports WNS -144.4 ps at ideal clocks with 292
-       failing endpoints, and +17.7 ps by the layout estimate (806,629
-       cells, 167,777 um2). The slot-length paths of the commit check, the
-       refresh unit and the scrubber no longer fail. The worst paths run from
-       the refresh credit of vd_ref into the maintenance slots of vd_arb
-       (-144.4 ps), and from the command decision of vd_arb into the update
-       slot mask of vd_ref_upd (-133.6 ps), the head registers of vd_hcmd
-       (-123.5 ps), the tXSDLL count of vd_pwr (-88.5 ps), the PRE/ACT
-       pipeline of vd_dfi (-67.5 ps) and the refresh credit of vd_ref (-52.0
-       ps). One local path of an AXI port's read side also fails (-117.7
-       ps). The ideal-clock figure has moved by up to 100 ps between runs on
-       paths that did not change. Closing the decision paths needs a
-       registered copy of the decision for each consumer, which moves the
-       command and maintenance events by a cycle and changes terms of
-       section 12 of the specification, and was not done.
+     - Missed. ``make synth`` of the eight-port controller on this revision
+       reports WNS -169.3 ps at ideal clocks with 643 failing endpoints, and
+       +21.6 ps by the layout estimate (824,643 cells, 169,981 um2). The
+       issue stage took the decision paths into vd_hcmd, vd_ref, vd_pwr's
+       tXSDLL count and vd_dfi, the maintenance slots of vd_arb and the
+       read side of the AXI ports off the failing list, and each rank's
+       offer is now built ahead of the grant, which cleared the issue
+       register copies (-203.7 ps before) and the decoded decision of
+       vd_timing (-196.8 ps before). Three paths still fail: the pool order
+       of vd_soft, which decodes its issue register copy into its order
+       matrix (-169.3 ps, 626 endpoints), the DFI low-power state of vd_pwr
+       behind vd_ref's exit request (-87.8 ps, 2 endpoints), and the PRE/ACT
+       candidate evaluation of vd_arb through the level 3 pick (-55.4 ps, 15
+       endpoints). vd_arb with vd_timing alone reports -9.7 ps at ideal
+       clocks and +14.1 ps by the estimate (``make synth SYN_TOP=vd_arb
+       SYN_SDC=syn/vd_arb.sdc``). The ideal-clock figure moves by up to
+       100 ps between runs on paths that did not change.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
