@@ -2195,6 +2195,52 @@ is about 65 of the 352 cycles on average, which caps the residency near
 81.5 percent. The target is therefore missed under this pattern in both
 builds.
 
+``target3_burst_bg`` posts the same bursts on a soft map with BG_POS 0,
+COL_POS 2, BA_POS 9 and ROW_POS 11, which firmware chooses for such bursts.
+Consecutive lines then go to the four bank groups in turn, and a burst takes
+four lines in one bank of each group. At 85 percent residency a period of 352
+cycles (1408 nCK) may be awake for at most 211 nCK. The parts of the awake
+time from PDX to PDE are given below for tim/ddr4_3200.svh.
+
+.. list-table:: Awake time of a pair of 1 KiB bursts on the spread map
+   :header-rows: 1
+   :widths: 50 15 35
+
+   * - Part
+     - nCK
+     - Applies
+   * - tXP, PDX to the first command
+     - 10
+     - Always
+   * - tRCD, ACT to the first CAS
+     - 22
+     - Rows of the bursts not open
+   * - 31 x tCCD_S, first to last of the 32 CAS commands
+     - 124
+     - Always
+   * - tRTW - tCCD_S, read burst followed by the write burst
+     - 4
+     - One read and one write burst
+   * - tRDPDEN, last RD to PDE
+     - 27
+     - Last CAS a read
+   * - tWRPDEN, last WR to PDE
+     - 48
+     - Last CAS a write
+
+A pair of reads then needs 161 nCK with its rows open and 183 with them
+closed, a pair of writes 182 and 204, and a read and a write 186 and 208.
+The directions are drawn at random, so the mean is 179 nCK per period when
+every burst finds its rows open and 201 nCK when none does. Refresh adds
+about 24 nCK per period (44 nCK for a slot with REF, 720 nCK for a slot with
+REF and ZQCS, one slot in four). The budget is therefore 203 to 225 nCK, a
+residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
+margin per period. The test measures 77.1 percent in the full build and
+70.0 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), so
+the scheduler loses 60 to 100 nCK per period against the budget. The pool
+serves the two ports' bursts in turn and pairs CAS commands of one bank
+group at tCCD_L, and BUILD=min opens the banks of one burst at a time.
+
 13.1 Data register loads
 ------------------------
 
