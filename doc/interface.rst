@@ -2236,8 +2236,9 @@ about 24 nCK per period (44 nCK for a slot with REF, 720 nCK for a slot with
 REF and ZQCS, one slot in four). The budget is therefore 203 to 225 nCK, a
 residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
 margin per period. The test measures 77.1 percent in the full build and
-70.0 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), so
-the scheduler loses 60 to 100 nCK per period against the budget. The pool
+70.0 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
+awake time of about 322 and 422 nCK per period, 97 to 219 nCK over the
+budget. The pool
 serves the two ports' bursts in turn and pairs CAS commands of one bank
 group at tCCD_L, and BUILD=min opens the banks of one burst at a time.
 
