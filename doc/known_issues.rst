@@ -28,7 +28,7 @@ The table lists the tests that fail on this version.
    * - ``target3_burst`` seed 1, full build and BUILD=min
      - Target 3 is missed under this idle pattern, a 1 KiB burst per soft
        port every 352 cycles. CKE-low residency of rank 3 is 74.5 % in
-       the full build and 73.2 % in BUILD=min against 85 %, with no
+       the full build and 71.2 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst SEED=1``). The map of the test places the 16 lines
        of a burst in one bank, so a pair of bursts needs 40 to 83 awake
