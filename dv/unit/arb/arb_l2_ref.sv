@@ -262,11 +262,11 @@ module arb_l2_ref
   endfunction
 
   function automatic bit touched_rank(int r);
-    return maint_cycle[r] inside {cycle - 1, cycle - 2};
+    return (maint_cycle[r] == cycle - 1) || (maint_cycle[r] == cycle - 2);
   endfunction
 
   function automatic bit touched_bank(int r, int b);
-    return pa_cycle[r][b] inside {cycle - 1, cycle - 2};
+    return (pa_cycle[r][b] == cycle - 1) || (pa_cycle[r][b] == cycle - 2);
   endfunction
 
   function automatic bit same_cas(cand_t a, cand_t b);
