@@ -5,8 +5,8 @@
 bind vd_ddrc vd_plan_cover u_plan_cover (
   .clk_i           (clk_i),
   .rst_ni          (rst_core_n),
-  .cas_issue_i     (cas_issue),
-  .pa_issue_i      (pa_issue),
+  .cas_issue_i     (u_arb.cas_issue),
+  .pa_issue_i      (u_arb.pa_issue),
   .hard_head_i     (hard_head),
   .pool_cas_i      (pool_cas),
   .ref_slot_i      (ref_slot),
