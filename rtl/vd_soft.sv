@@ -66,14 +66,22 @@ module vd_soft
       };
 
   // ACT to CAS wait in cycles. A candidate picked in cycle c is decided in
-  // c + 2 at the earliest, hence the offset of four.
-  logic [7:0] rcd_cycles;
+  // c + 2 at the earliest, hence the offset of four. The wait of each phase
+  // comes from the settings alone, and the phase of the ACT selects one.
+  rcd_t [3:0] act_wait_of;
   rcd_t       act_wait;
 
-  assign rcd_cycles = 8'(({2'b00, cfg_i.timing.rcd} + 10'(issued_i.pa.phase)) >> 2);
-  assign act_wait   = (rcd_cycles <= 8'd4) ? '0 :
-                      (rcd_cycles - 8'd4 > 8'(2 ** RcdWidth - 1)) ? '1 :
-                      rcd_t'(rcd_cycles - 8'd4);
+  always_comb begin
+    for (int q = 0; q < 4; q++) begin
+      logic [7:0] rcd_cycles;
+      rcd_cycles = 8'(({2'b00, cfg_i.timing.rcd} + 10'(q)) >> 2);
+      act_wait_of[q] = (rcd_cycles <= 8'd4) ? '0 :
+                       (rcd_cycles - 8'd4 > 8'(2 ** RcdWidth - 1)) ? '1 :
+                       rcd_t'(rcd_cycles - 8'd4);
+    end
+  end
+
+  assign act_wait = act_wait_of[issued_i.pa.phase];
 
   // ===========================================================================
   // Scheduling settings
@@ -297,6 +305,55 @@ module vd_soft
   );
 
   // ===========================================================================
+  // Entries of the candidates in the arbiter
+  // ===========================================================================
+  // The soft CAS in the issue register was sent two cycles before as one of
+  // the two CAS candidates of its rank. The pool takes the entries of the
+  // candidates sent one cycle before, and here only the two candidates of the
+  // rank are compared with the issue register, instead of every line.
+  cas_sent_t [NumRanks-1:0][1:0] cas_sent_d, cas_sent_q;
+  logic      [NumRanks-1:0][1:0] decided_valid_q;
+  cas_key_t  [NumRanks-1:0][1:0] decided_key_q;
+  cas_key_t                      prev_key;
+  logic      [NumRanks-1:0][1:0] sent_valid;
+  pool_idx_t [NumRanks-1:0][1:0] sent_entry;
+  logic      [NumRanks-1:0][1:0] cas_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_sent_q      <= '0;
+      decided_valid_q <= '0;
+      decided_key_q   <= '0;
+    end else begin
+      cas_sent_q <= cas_sent_d;
+      for (int r = 0; r < NumRanks; r++) begin
+        for (int k = 0; k < 2; k++) begin
+          decided_valid_q[r][k] <= cas_sent_q[r][k].valid;
+          decided_key_q[r][k]   <= cas_sent_q[r][k].key;
+        end
+      end
+    end
+  end
+
+  assign prev_key = '{
+          write: cas_prev.write,
+          port: cas_prev.port,
+          slot: cas_prev.slot,
+          rmw: cas_prev.rmw
+      };
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        sent_valid[r][k] = cas_sent_q[r][k].valid;
+        sent_entry[r][k] = cas_sent_q[r][k].entry;
+        cas_match[r][k]  = cas_prev.valid && (cas_prev.rank == rank_t'(r)) &&
+                           decided_valid_q[r][k] && (decided_key_q[r][k] == prev_key);
+      end
+    end
+  end
+
+  // ===========================================================================
   // Pool
   // ===========================================================================
   pool_vec_t                  valid;
@@ -323,9 +380,12 @@ module vd_soft
     .ins_hit_i       (ins_hit),
     .ins_wait_i      (ins_wait),
     .cas_prev_i      (cas_prev),
+    .cas_match_i     (cas_match),
     .pa_prev_i       (pa_prev),
     .act_wait_i      (act_wait),
     .rmw_done_i      (rmw_done_i),
+    .sent_valid_i    (sent_valid),
+    .sent_entry_i    (sent_entry),
     .valid_o         (valid),
     .line_o          (line),
     .stage_o         (stage),
@@ -450,6 +510,7 @@ module vd_soft
   cand_t [PoolDepth-1:0] pa_of;
   cand_t [NumRanks-1:0][CasCands-1:0] cas_cand_q, cas_cand_d;
   logic [NumRanks-1:0][CasCands-1:0] cas_aged_q, cas_aged_d;
+  pool_idx_t [NumRanks-1:0][CasCands-1:0] cas_entry_q, cas_entry_d;
   cand_t [NumRanks-1:0][PaCands-1:0] pa_cand_q, pa_cand_d;
 
   function automatic cand_t pick_cand(input pool_vec_t sel, input cand_t [PoolDepth-1:0] from);
@@ -459,6 +520,15 @@ module vd_soft
       if (sel[i]) picked = picked | from[i];
     end
     return picked;
+  endfunction
+
+  function automatic pool_idx_t entry_of(input pool_vec_t sel);
+    pool_idx_t entry;
+    entry = '0;
+    for (int i = 0; i < PoolDepth; i++) begin
+      if (sel[i]) entry = entry | pool_idx_t'(i);
+    end
+    return entry;
   endfunction
 
   // The rank of a candidate is fixed by its place and a PRE or ACT needs no
@@ -489,6 +559,7 @@ module vd_soft
         cas_cand_d[r][k]      = cfg_i.rank_hard[r] ? '0 : pick_cand(cas_sel[r][k], cas_of);
         cas_cand_d[r][k].rank = rank_t'(r);
         cas_aged_d[r][k]      = ((cas_sel[r][k] & aged) != '0);
+        cas_entry_d[r][k]     = entry_of(cas_sel[r][k]);
       end
       for (int k = 0; k < PaCands; k++) begin
         pa_cand_d[r][k]      = cfg_i.rank_hard[r] ? '0 : pick_cand(pa_sel[r][k], pa_of);
@@ -507,6 +578,11 @@ module vd_soft
       cas_aged_q <= cas_aged_d;
       pa_cand_q  <= pa_cand_d;
     end
+  end
+
+  // Entries only name a candidate while it is valid
+  always_ff @(posedge clk_i) begin
+    cas_entry_q <= cas_entry_d;
   end
 
   // ===========================================================================
@@ -551,11 +627,22 @@ module vd_soft
       end
 
       soft_cas_o[r] = '0;
+      cas_sent_d[r] = '0;
       n             = 0;
       for (int k = 0; k < CasCands; k++) begin
         if (cas_keep[k].valid && n < 2) begin
           soft_cas_o[r][n] = cas_keep[k];
-          n                = n + 1;
+          cas_sent_d[r][n] = '{
+              valid: 1'b1,
+              entry: cas_entry_q[r][k],
+              key: '{
+                  write: (cas_keep[k].cmd == CmdWr),
+                  port: cas_keep[k].tag.port,
+                  slot: cas_keep[k].tag.slot,
+                  rmw: cas_keep[k].tag.rmw
+              }
+          };
+          n = n + 1;
         end
       end
       soft_pa_o[r] = '0;

@@ -21,6 +21,7 @@ package vd_soft_pkg;
   // Types
   // ---------------------------------------------------------------------------
   typedef logic [PoolDepth-1:0] pool_vec_t;
+  typedef logic [PoolIdxWidth-1:0] pool_idx_t;
   typedef logic [RcdWidth-1:0] rcd_t;
   typedef logic [PassWidth-1:0] pass_t;
   typedef logic [CountWidth-1:0] count_t;
@@ -54,6 +55,21 @@ package vd_soft_pkg;
     ba_t   ba;
     row_t  row;
   } pa_prev_t;
+
+  // Fields that name a soft CAS in the issue register
+  typedef struct packed {
+    logic  write;
+    port_t port;
+    slot_t slot;
+    logic  rmw;
+  } cas_key_t;
+
+  // Soft CAS candidate on its way to a decision
+  typedef struct packed {
+    logic      valid;
+    pool_idx_t entry;
+    cas_key_t  key;
+  } cas_sent_t;
 
   // Fixed fields of an entry
   typedef struct packed {
@@ -123,11 +139,17 @@ package vd_soft_pkg;
     return level[0];
   endfunction
 
-  // Lowest clear bit as one-hot, zero when every bit is set
+  // Lowest clear bit as one-hot, zero when every bit is set. Each bit takes
+  // its own reduction of the bits below, which is shallower than a borrow
+  // chain.
   function automatic pool_vec_t first_clear(input pool_vec_t vec);
-    pool_vec_t inverse;
-    inverse = ~vec;
-    return inverse & ~(inverse - pool_vec_t'(1));
+    pool_vec_t first;
+    for (int i = 0; i < PoolDepth; i++) begin
+      pool_vec_t below;
+      below    = (pool_vec_t'(1) << i) - pool_vec_t'(1);
+      first[i] = !vec[i] && ((vec & below) == below);
+    end
+    return first;
   endfunction
 
 endpackage

@@ -25,10 +25,15 @@ module vd_soft_pool
     input rcd_t       ins_wait_i,
 
     // Commands decided in the previous cycle and RMW completions
-    input cas_prev_t cas_prev_i,
-    input pa_prev_t  pa_prev_i,
-    input rcd_t      act_wait_i,
-    input rmw_done_t rmw_done_i,
+    input cas_prev_t                     cas_prev_i,
+    input logic      [NumRanks-1:0][1:0] cas_match_i,  // CAS of the rank's candidate k
+    input pa_prev_t                      pa_prev_i,
+    input rcd_t                          act_wait_i,
+    input rmw_done_t                     rmw_done_i,
+
+    // Entries of the CAS candidates that the arbiter holds for its decision
+    input logic      [NumRanks-1:0][1:0] sent_valid_i,
+    input pool_idx_t [NumRanks-1:0][1:0] sent_entry_i,
 
     // Entries
     output pool_vec_t                   valid_o,
@@ -70,28 +75,48 @@ module vd_soft_pool
   // ===========================================================================
   // Events of this cycle
   // ===========================================================================
-  pool_vec_t ins_hot;
-  pool_vec_t issued;
-  pool_vec_t touched;
-  pool_vec_t freed;
-  pool_vec_t rmw_match;
-  pool_vec_t to_rmw_rd;
-  pool_vec_t to_rmw_wr;
-  pool_vec_t kept;
+  pool_vec_t                 ins_hot;
+  pool_vec_t                 issued;
+  pool_vec_t                 touched;
+  pool_vec_t                 freed;
+  pool_vec_t                 rmw_match;
+  pool_vec_t                 to_rmw_rd;
+  pool_vec_t                 to_rmw_wr;
+  pool_vec_t                 kept;
+
+  // Next state of an entry that is not new. A kept entry never is, so the
+  // flags that need one read these, off the bank table's lookup.
+  stage_e    [PoolDepth-1:0] stage_stay;
+  pool_vec_t                 hit_stay;
+  pool_vec_t                 waited_stay;  // no ACT to CAS wait left
 
   // The free entry for the next line is found a cycle ahead, from the next
   // state, to keep its search chain away from the wide fan-out of insertion.
-  pool_vec_t free_first_q;
+  pool_vec_t                 free_first_q;
 
   assign ins_hot = ins_valid_i ? free_first_q : '0;
 
-  // A soft CAS is known by rank, port, slot and direction. An RMW read
-  // belongs to a write line.
+  // Slots of the arbiter that each entry's CAS candidate sits in. Only the
+  // sent candidates of a rank can be its CAS in the next cycle's issue
+  // register, so the entry is found from the slot that matched.
+  logic [PoolDepth-1:0][1:0] sent_q, sent_d;
+
   always_comb begin
     for (int i = 0; i < PoolDepth; i++) begin
-      issued[i] = cas_prev_i.valid && valid_q[i] && (line_q[i].rank == cas_prev_i.rank) &&
-                  (line_q[i].port == cas_prev_i.port) && (line_q[i].slot == cas_prev_i.slot) &&
-                  (line_q[i].write == (cas_prev_i.write || cas_prev_i.rmw));
+      for (int k = 0; k < 2; k++) begin
+        sent_d[i][k] = 1'b0;
+        for (int r = 0; r < NumRanks; r++) begin
+          if (sent_valid_i[r][k] && sent_entry_i[r][k] == pool_idx_t'(i)) sent_d[i][k] = 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < PoolDepth; i++) begin
+      logic [1:0] match;
+      match = cas_match_i[line_q[i].rank];
+      issued[i] = (sent_q[i][0] && match[0]) || (sent_q[i][1] && match[1]);
 
       touched[i] = pa_prev_i.valid && valid_q[i] && (line_q[i].rank == pa_prev_i.rank) &&
                    (pa_prev_i.all || (line_q[i].bg == pa_prev_i.bg &&
@@ -116,16 +141,24 @@ module vd_soft_pool
       logic act_here;
       logic close_here;
 
-      line_n[i]  = ins_hot[i] ? ins_line_i : line_q[i];
-      valid_d[i] = ins_hot[i] || kept[i];
+      line_n[i]     = ins_hot[i] ? ins_line_i : line_q[i];
+      valid_d[i]    = ins_hot[i] || kept[i];
 
-      stage_d[i] = stage_q[i];
-      if (ins_hot[i]) stage_d[i] = StageWait;
-      else if (to_rmw_rd[i]) stage_d[i] = StageRmwRd;
-      else if (to_rmw_wr[i]) stage_d[i] = StageRmwWr;
+      stage_stay[i] = stage_q[i];
+      if (to_rmw_rd[i]) stage_stay[i] = StageRmwRd;
+      else if (to_rmw_wr[i]) stage_stay[i] = StageRmwWr;
+      stage_d[i] = ins_hot[i] ? StageWait : stage_stay[i];
 
       act_here   = touched[i] && pa_prev_i.act;
       close_here = touched[i] && !pa_prev_i.act;
+
+      if (act_here) begin
+        hit_stay[i]    = (line_q[i].row == pa_prev_i.row);
+        waited_stay[i] = (act_wait_i == '0);
+      end else begin
+        hit_stay[i]    = hit_q[i] && !close_here;
+        waited_stay[i] = (wait_q[i] <= rcd_t'(1));
+      end
 
       if (ins_hot[i]) begin
         open_d[i] = ins_open_i;
@@ -133,11 +166,11 @@ module vd_soft_pool
         wait_d[i] = ins_wait_i;
       end else if (act_here) begin
         open_d[i] = 1'b1;
-        hit_d[i]  = (line_q[i].row == pa_prev_i.row);
+        hit_d[i]  = hit_stay[i];
         wait_d[i] = act_wait_i;
       end else begin
         open_d[i] = open_q[i] && !close_here;
-        hit_d[i]  = hit_q[i] && !close_here;
+        hit_d[i]  = hit_stay[i];
         wait_d[i] = (wait_q[i] != '0) ? wait_q[i] - rcd_t'(1) : '0;
       end
 
@@ -163,6 +196,7 @@ module vd_soft_pool
       ready_q      <= '0;
       need_q       <= '0;
       order_free_q <= '0;
+      sent_q       <= '0;
     end else begin
       valid_q      <= valid_d;
       free_first_q <= first_clear(valid_d);
@@ -174,6 +208,7 @@ module vd_soft_pool
       ready_q      <= ready_d;
       need_q       <= need_d;
       order_free_q <= order_free_d;
+      sent_q       <= sent_d;
     end
   end
 
@@ -212,12 +247,15 @@ module vd_soft_pool
     qos_t [PoolDepth-1:0] qos_q, qos_d;
     pool_vec_t aged_q, aged_d;
     logic [NumRanks-1:0] aged_touched;
+    logic [NumRanks-1:0][NumBanks-1:0] aged_bank_q, aged_bank_d;
     pool_vec_t held_q, held_d;
     pool_vec_t guarded_q, guarded_d;
     pool_vec_t blocked_q, blocked_d;
     pool_vec_t was_blocked_q;
     pool_vec_t passed;
-    pool_vec_t guard_src;
+    logic [PoolDepth-1:0][1:0] pass_q, pass_d;  // [i][k]: the rank's slot k holds a younger entry
+    pool_vec_t                                guard_src;
+    logic      [PoolDepth-1:0][PoolDepth-1:0] bank_pair_n;  // bank_pair_d of valid pairs
     pool_vec_t [PoolDepth-1:0] order_q, order_d;  // [i][j]: j goes first, bank groups aside
     logic [PoolDepth-1:0][PoolDepth-1:0] peer_q, peer_d;  // [i][j], j < i only
 
@@ -225,6 +263,7 @@ module vd_soft_pool
     // Same-line and same-bank pairs
     // -------------------------------------------------------------------------
     always_comb begin
+      bank_pair_n = '0;
       bank_pair_d = '0;
       for (int i = 0; i < PoolDepth; i++) begin
         for (int j = 0; j < PoolDepth; j++) begin
@@ -233,9 +272,10 @@ module vd_soft_pool
         end
         order_free_d[i] = (dep_d[i] == '0);
         for (int j = 0; j < i; j++) begin
-          if (ins_hot[i]) bank_pair_d[i][j] = kept[j] && same_bank(ins_line_i, line_q[j]);
-          else if (ins_hot[j]) bank_pair_d[i][j] = kept[i] && same_bank(ins_line_i, line_q[i]);
-          else bank_pair_d[i][j] = bank_pair_q[i][j] && kept[i] && kept[j];
+          if (ins_hot[i]) bank_pair_n[i][j] = same_bank(ins_line_i, line_q[j]);
+          else if (ins_hot[j]) bank_pair_n[i][j] = same_bank(ins_line_i, line_q[i]);
+          else bank_pair_n[i][j] = bank_pair_q[i][j];
+          bank_pair_d[i][j] = bank_pair_n[i][j] && valid_d[i] && valid_d[j];
         end
       end
     end
@@ -245,15 +285,29 @@ module vd_soft_pool
     // -------------------------------------------------------------------------
     // An entry still waiting for its first CAS counts each CAS of a younger
     // entry of its rank. The count runs down from the programmed limit.
+    //
+    // Whether the candidates in the arbiter's slots are younger is looked up
+    // while they are decided, so the CAS in the issue register only selects
+    // its slot. A free entry's rank is never loaded, so rank 0 stands in for
+    // it, and its column of the age order is clear anyway.
     always_comb begin
       for (int i = 0; i < PoolDepth; i++) begin
-        logic younger_cas;
-        younger_cas = 1'b0;
-        for (int j = 0; j < PoolDepth; j++) begin
-          younger_cas = younger_cas || (issued[j] && older_q[j][i]);
+        rank_t rank;
+        rank = valid_q[i] ? line_q[i].rank : '0;
+        for (int k = 0; k < 2; k++) begin
+          pool_idx_t entry;
+          entry        = sent_entry_i[rank][k];
+          pass_d[i][k] = sent_valid_i[rank][k] && older_q[entry][i];
         end
-        passed[i] = younger_cas && valid_q[i] && (stage_q[i] == StageWait) &&
-                    (line_q[i].rank == cas_prev_i.rank);
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < PoolDepth; i++) begin
+        logic [1:0] match;
+        match = cas_match_i[line_q[i].rank];
+        passed[i] = valid_q[i] && (stage_q[i] == StageWait) &&
+                    ((pass_q[i][0] && match[0]) || (pass_q[i][1] && match[1]));
 
         if (ins_hot[i]) remain_d[i] = age_limit_i;
         else if (passed[i] && remain_q[i] != '0) remain_d[i] = remain_q[i] - pass_t'(1);
@@ -263,7 +317,10 @@ module vd_soft_pool
         else if (qos_tick_i && qos_q[i] != '1) qos_d[i] = qos_q[i] + qos_t'(1);
         else qos_d[i] = qos_q[i];
 
-        aged_d[i] = valid_d[i] && (stage_d[i] == StageWait) && (remain_d[i] == '0);
+        // An entry that stays waiting, as aged_q has it, unless its own CAS
+        // issued, or that reaches the limit with this pass
+        if (ins_hot[i]) aged_d[i] = (age_limit_i == '0);
+        else aged_d[i] = !issued[i] && (aged_q[i] || (passed[i] && remain_q[i] == pass_t'(1)));
       end
     end
 
@@ -291,6 +348,10 @@ module vd_soft_pool
     // the two pool-wide reductions apart. A hit that leaves the block then
     // waits a cycle before it is offered, so it never meets a PRE offered
     // in the cycle it did not yet guard.
+    //
+    // Both reductions take the age order and bank pairs of entries that stay
+    // valid, and the flag of an entry that leaves is cleared last, which
+    // keeps the frees of this cycle off the wide terms.
     always_comb begin
       for (int i = 0; i < PoolDepth; i++) begin
         logic block;
@@ -298,12 +359,12 @@ module vd_soft_pool
                     (line_n[i].write ? hold_write_i[line_n[i].rank] : hold_read_i[line_n[i].rank]);
         block = 1'b0;
         for (int j = 0; j < PoolDepth; j++) begin
-          block = block || (aged_d[j] && !ready_d[j] && older_d[i][j] &&
+          block = block || (aged_d[j] && !ready_d[j] && j != i && (ins_hot[i] || older_q[i][j]) &&
                             (line_n[j].rank == line_n[i].rank));
         end
-        blocked_d[i] = block;
-        guard_src[i] = kept[i] && hit_d[i] && !held_d[i] &&
-                       ((stage_d[i] != StageWait) || order_free_q[i]);
+        blocked_d[i] = block && valid_d[i];
+        guard_src[i] = kept[i] && hit_stay[i] && !held_d[i] &&
+                       ((stage_stay[i] != StageWait) || order_free_q[i]);
       end
 
       for (int i = 0; i < PoolDepth; i++) begin
@@ -311,19 +372,20 @@ module vd_soft_pool
         guard = 1'b0;
         for (int j = 0; j < PoolDepth; j++) begin
           logic pair;
-          if (j < i) pair = bank_pair_d[i][j];
-          else if (j > i) pair = bank_pair_d[j][i];
+          if (j < i) pair = bank_pair_n[i][j];
+          else if (j > i) pair = bank_pair_n[j][i];
           else pair = 1'b0;
           guard = guard || (guard_src[j] && pair &&
-                            (older_d[i][j] || (!aged_d[i] && !blocked_q[j])));
+                            ((ins_hot[i] || older_q[i][j]) || (!aged_d[i] && !blocked_q[j])));
         end
-        guarded_d[i] = guard;
+        guarded_d[i] = guard && valid_d[i];
       end
     end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         dep_q         <= '0;
+        pass_q        <= '0;
         bank_pair_q   <= '0;
         remain_q      <= '0;
         qos_q         <= '0;
@@ -334,6 +396,7 @@ module vd_soft_pool
         was_blocked_q <= '0;
       end else begin
         dep_q         <= dep_d;
+        pass_q        <= pass_d;
         bank_pair_q   <= bank_pair_d;
         remain_q      <= remain_d;
         qos_q         <= qos_d;
@@ -362,21 +425,33 @@ module vd_soft_pool
     // state, together with the pairs that the term may reorder (same rank,
     // neither aged, same RMW state). Only the term itself, which follows the
     // last CAS, is applied in the selection cycle.
+    //
+    // Rows and columns of entries that are not valid in the next cycle are
+    // never read, because each pick masks them out with its member set. The
+    // matrices below are right only for pairs of entries that are both valid
+    // then. That keeps the frees of this cycle off them, and the aged flags
+    // select between the age order and the key compare last.
     always_comb begin
-      key_t rest[PoolDepth];
+      pool_vec_t                  rmw_write;
+      logic      [$bits(qos_t):0] key       [PoolDepth];
       peer_d = '0;
       for (int i = 0; i < PoolDepth; i++) begin
-        rest[i] = aged_d[i] ? {1'b1, 1'b0, qos_t'(0)} : {1'b0, stage_d[i] == StageRmwWr, qos_d[i]};
+        rmw_write[i] = !ins_hot[i] && (to_rmw_wr[i] || stage_q[i] == StageRmwWr);
+        key[i]       = {rmw_write[i], qos_d[i]};
       end
       for (int i = 0; i < PoolDepth; i++) begin
         for (int j = 0; j < PoolDepth; j++) begin
           logic same_rank;
+          logic first;
+          logic ahead;
           same_rank = (line_n[i].rank == line_n[j].rank);
-          order_d[i][j] = same_rank &&
-                          ((rest[j] > rest[i]) || ((rest[j] == rest[i]) && older_d[i][j]));
+          first     = (ins_hot[i] && j != i) || older_q[i][j];
+          ahead     = (key[j] > key[i]) || ((key[j] == key[i]) && first);
+          if (j == i) order_d[i][j] = 1'b0;
+          else if (aged_d[j]) order_d[i][j] = same_rank && (!aged_d[i] || first);
+          else order_d[i][j] = same_rank && !aged_d[i] && ahead;
           if (j < i) begin
-            peer_d[i][j] = same_rank && !aged_d[i] && !aged_d[j] &&
-                           ((stage_d[i] == StageRmwWr) == (stage_d[j] == StageRmwWr));
+            peer_d[i][j] = same_rank && !aged_d[i] && !aged_d[j] && (rmw_write[i] == rmw_write[j]);
           end
         end
       end
@@ -412,18 +487,28 @@ module vd_soft_pool
 
     // An aged entry that a PRE or PREA just reached still looks ready, so it
     // does not block yet. Its rank offers no CAS for that cycle, or a younger
-    // entry could take its place at the head of the candidates.
+    // entry could take its place at the head of the candidates. The banks
+    // with an aged entry are registered, so the PRE or PREA meets them
+    // directly rather than through the entries.
     always_comb begin
+      aged_bank_d = '0;
+      for (int i = 0; i < PoolDepth; i++) begin
+        if (aged_d[i]) aged_bank_d[line_n[i].rank][{line_n[i].bg, line_n[i].ba}] = 1'b1;
+      end
       for (int r = 0; r < NumRanks; r++) begin
-        aged_touched[r] = 1'b0;
-        for (int i = 0; i < PoolDepth; i++) begin
-          if (aged_q[i] && touched[i] && line_q[i].rank == rank_t'(r)) aged_touched[r] = 1'b1;
-        end
+        aged_touched[r] = pa_prev_i.valid && (pa_prev_i.rank == rank_t'(r)) &&
+                          (pa_prev_i.all ? (aged_bank_q[r] != '0) :
+                                           aged_bank_q[r][{pa_prev_i.bg, pa_prev_i.ba}]);
       end
       for (int i = 0; i < PoolDepth; i++) begin
         cas_member_o[i] = ready_q[i] && !held_q[i] && !blocked_q[i] && !was_blocked_q[i] &&
                           !issued[i] && !touched[i] && !aged_touched[line_q[i].rank];
       end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) aged_bank_q <= '0;
+      else aged_bank_q <= aged_bank_d;
     end
 
     assign aged_o = aged_q;
@@ -444,6 +529,52 @@ module vd_soft_pool
       // The row guard relies on aged entries being the oldest waiting ones
       `VD_ASSERT(a_aged_oldest, !aged_q[i] || (unaged_older == '0), clk_i, rst_ni)
     end
+
+`ifndef VD_NO_ASSERT
+    // Priority order from the whole keys of every entry, to check the order
+    // between valid entries
+    pool_vec_t [PoolDepth-1:0] order_ref_q, order_ref_d;
+
+    always_comb begin
+      key_t rest[PoolDepth];
+      for (int i = 0; i < PoolDepth; i++) begin
+        rest[i] = aged_d[i] ? {1'b1, 1'b0, qos_t'(0)} : {1'b0, stage_d[i] == StageRmwWr, qos_d[i]};
+      end
+      for (int i = 0; i < PoolDepth; i++) begin
+        for (int j = 0; j < PoolDepth; j++) begin
+          order_ref_d[i][j] = (line_n[i].rank == line_n[j].rank) &&
+                              ((rest[j] > rest[i]) || ((rest[j] == rest[i]) && older_d[i][j]));
+        end
+      end
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) order_ref_q <= '0;
+      else order_ref_q <= order_ref_d;
+    end
+
+    for (genvar i = 0; i < PoolDepth; i++) begin : g_order_ref
+      `VD_ASSERT(a_order_ref, !valid_q[i] || ((order_q[i] ^ order_ref_q[i]) & valid_q) == '0, clk_i,
+                 rst_ni)
+    end
+
+    // Passes from the issued entry's own row of the age order
+    pool_vec_t passed_ref;
+
+    always_comb begin
+      for (int i = 0; i < PoolDepth; i++) begin
+        logic younger_cas;
+        younger_cas = 1'b0;
+        for (int j = 0; j < PoolDepth; j++) begin
+          younger_cas = younger_cas || (issued[j] && older_q[j][i]);
+        end
+        passed_ref[i] = younger_cas && valid_q[i] && (stage_q[i] == StageWait) &&
+                        (line_q[i].rank == cas_prev_i.rank);
+      end
+    end
+
+    `VD_ASSERT(a_passed_ref, passed == passed_ref, clk_i, rst_ni)
+`endif
 
   end else begin : g_fifo
 
@@ -484,10 +615,10 @@ module vd_soft_pool
   always_comb begin
     for (int i = 0; i < PoolDepth; i++) begin
       logic startable;
-      startable  = (stage_d[i] == StageRmwWr) ||
-                   ((stage_d[i] == StageWait) && order_free_q[i] && !ins_hot[i]);
-      ready_d[i] = valid_d[i] && startable && hit_d[i] && (wait_d[i] == '0);
-      need_d[i] = valid_d[i] && startable && !hit_d[i];
+      startable  = (stage_stay[i] == StageRmwWr) ||
+                   ((stage_stay[i] == StageWait) && order_free_q[i]);
+      ready_d[i] = kept[i] && startable && hit_stay[i] && waited_stay[i];
+      need_d[i] = kept[i] && startable && !hit_stay[i];
     end
   end
 
@@ -529,6 +660,23 @@ module vd_soft_pool
       owner_taken[i] = kept[i] && same_owner(line_q[i], ins_line_i);
     end
   end
+
+`ifndef VD_NO_ASSERT
+  // The entry found through the slots is the one whose line the issued CAS
+  // names. A soft CAS is known by rank, port, slot and direction, and an RMW
+  // read belongs to a write line.
+  pool_vec_t issued_line;
+
+  always_comb begin
+    for (int i = 0; i < PoolDepth; i++) begin
+      issued_line[i] = cas_prev_i.valid && valid_q[i] && (line_q[i].rank == cas_prev_i.rank) &&
+                       (line_q[i].port == cas_prev_i.port) && (line_q[i].slot == cas_prev_i.slot) &&
+                       (line_q[i].write == (cas_prev_i.write || cas_prev_i.rmw));
+    end
+  end
+
+  `VD_ASSERT(a_issued_line, issued == issued_line, clk_i, rst_ni)
+`endif
 
   `VD_ASSERT_ONEHOT0(a_issued_onehot, issued, clk_i, rst_ni)
   `VD_ASSERT(a_issued_known_entry, !cas_prev_i.valid || (issued != '0), clk_i, rst_ni)
