@@ -17,7 +17,10 @@ OUT      ?= build
 include tools/flow.mk
 include tools/synth.mk
 
-# PORTS=4 builds the top level with four AXI ports, in either build
+# PORTS=4 builds the top level with four AXI ports, in either build, and
+# the unit benches of PORTS_UNITS with the four-port package
+PORTS_UNITS := soft
+
 ifeq ($(PORTS),4)
   PORTS_DEF := +define+VD_PORTS4
   PORTS_TAG := _ports4
@@ -96,8 +99,10 @@ test:
 	  dv/tests/stage.list
 else ifneq ($(filter unit_%,$(TEST)),)
 test:
+	$(if $(and $(PORTS_TAG),$(filter-out $(PORTS_UNITS),$(UNIT))),\
+	  $(error $(TEST) has no four-port build))
 	@mkdir -p $(RUN_DIR)
-	cd $(RUN_DIR) && $(SIM) $(SIM_FLAGS) $(BUILD_DEF) -F $(CURDIR)/dv/unit/$(UNIT)/tb.f \
+	cd $(RUN_DIR) && $(SIM) $(SIM_FLAGS) $(BUILD_DEF) $(PORTS_DEF) -F $(CURDIR)/dv/unit/$(UNIT)/tb.f \
 	  $(SIM_TOP) tb_$(UNIT) $(SIM_SEED) $(SIM_PLUS)SEED=$(SEED) 2>&1 | tee sim.log; \
 	  exit $${PIPESTATUS[0]}
 else

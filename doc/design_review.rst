@@ -738,5 +738,6 @@ target3_burst_bg, stays in the suite and fails (known issues).
      - The four-port build's wait bound is never checked, because the unit
        recipe passes no port count and the soft bench names ports 6 and 7.
      - low
-     - Open, listed in the known issues.
-     - none
+     - Fixed. The unit recipe passes PORTS, the soft bench follows the port
+       count, and ``dv/tests/ports4.list`` runs it in both four-port builds.
+     - unit_soft

@@ -143,11 +143,8 @@ failing test shows.
      - A soft rank's candidates cannot be seen at the DFI, so on map h3s1
        the target 2 tests count bus gaps while every rank has a candidate
        but do not fail on them.
-   * - Soft bench, four ports and BUILD=min
-     - The unit recipe of the Makefile passes no port count, and the soft
-       bench names ports 6 and 7, so the intake wait bound of the four-port
-       build is checked at the top level only, where no monitor counts it.
-       In BUILD=min the bench's reopen case (a line to the row that a PRE
+   * - Soft bench in BUILD=min
+     - In BUILD=min the bench's reopen case (a line to the row that a PRE
        closes in the cycle it enters the pool) cannot fail, because the
        older line's ACT always comes first in arrival order. The full build
        and ``stage_soft_pre_reopen`` cover that hazard.
@@ -165,9 +162,10 @@ failing test shows.
        copies and the precomputed candidate evaluation were added.
    * - Four-port build in coverage
      - ``make coverage`` runs the full:4 lines of ``dv/tests/ports4.list``.
-       Its min:4 lines run in the simulator only, because their build costs
-       about 670 s of compile time and reached no line, branch or cover
-       point that the other builds miss.
+       Its min:4 lines run in the simulator only, because the top-level
+       build costs about 670 s of compile time and reached no line, branch
+       or cover point that the other builds miss. The ``unit_soft`` line of
+       min:4 is left out with them and was not measured in Verilator.
    * - Top-level testbench under Verilator
      - Verilator shares the arguments of a task among concurrent calls when
        it inlines the task, so every test task that is forked once per port

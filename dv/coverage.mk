@@ -19,7 +19,8 @@ COV_SKIP_BUILDS ?= min:4
 # build, the four-port ones included. Fails on a failed build or run, a build
 # without figures, a unit or total under 90 %, or a cover point not hit.
 coverage: coverage-cases
-	OUT=$(OUT) JOBS=$(COV_JOBS) COV_SKIP_BUILDS="$(COV_SKIP_BUILDS)" bash dv/coverage.sh $(COV_LISTS)
+	OUT=$(OUT) JOBS=$(COV_JOBS) COV_SKIP_BUILDS="$(COV_SKIP_BUILDS)" PORTS_UNITS="$(PORTS_UNITS)" \
+	  bash dv/coverage.sh $(COV_LISTS)
 
 # Small cases behind the tool limits that the waivers name
 coverage-cases:
@@ -33,5 +34,5 @@ coverage-cases:
 
 # One test in the same Verilator build, made on first use and reused
 vtest:
-	OUT=$(OUT) JOBS=$(COV_JOBS) bash dv/coverage.sh --test $(or $(TEST),smoke) $(SEED) \
-	  $(BUILD)$(if $(PORTS_TAG),:$(PORTS))
+	OUT=$(OUT) JOBS=$(COV_JOBS) PORTS_UNITS="$(PORTS_UNITS)" bash dv/coverage.sh \
+	  --test $(or $(TEST),smoke) $(SEED) $(BUILD)$(if $(PORTS_TAG),:$(PORTS))

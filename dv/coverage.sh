@@ -7,12 +7,14 @@
 #        coverage.sh --test TEST SEED BUILD  one test, in the same build
 # Environment: OUT, JOBS (job slots shared by compiles and runs), COV_TIMEOUT
 # (seconds a run), COV_OPT (C++ optimization), VL_OPT (Verilator options),
+# PORTS_UNITS (unit benches that take a four-port build),
 # COV_CCACHE (0 to compile without ccache), COVERAGE (0 for builds without
 # coverage, in a folder of their own), COV_SKIP_BUILDS (build columns whose
 # lines are listed as left out and not run)
 #
 # List lines are "test seed build [xfail]", as for run_regression.sh, where
-# a build of full:4 or min:4 has four AXI ports. Each bench is built once per
+# a build of full:4 or min:4 has four AXI ports (the top level, and the unit
+# benches that follow the port count). Each bench is built once per
 # build option and each line runs as its own process of that binary. A failed
 # build or run fails the whole, and its figures are then marked incomplete.
 # Known issues run too, but their data is not merged. A run that fails in
@@ -54,19 +56,23 @@ tag_of() {
 bench_of() {
   local test=$1 build=$2
   if [[ $test == unit_* ]]; then
-    echo "${test#unit_}_$build"
+    echo "${test#unit_}_$(tag_of "$build")"
   else
     echo "top_$(tag_of "$build")"
   fi
 }
 
-# The unit benches have no AXI port count, so only top-level tests may name
-# a four-port build
+# Of the unit benches only those of PORTS_UNITS, which follow the port
+# count, may take a four-port build
+ports_units=" ${PORTS_UNITS:-} "
+
 check_build() {
   local test=$1 build=$2
   case $build in
     full | min) return 0 ;;
-    full:4 | min:4) [[ $test != unit_* ]] && return 0 ;;
+    full:4 | min:4)
+      [[ $test != unit_* || $ports_units == *" ${test#unit_} "* ]] && return 0
+      ;;
   esac
   echo "coverage: $test cannot run in build $build" >&2
   return 1
@@ -106,6 +112,7 @@ build_bench() {
   else
     top=tb_$bench
     [[ $build == min ]] && defines+=(+define+VD_BUILD_MIN)
+    [[ $suffix == _ports4 ]] && defines+=(+define+VD_PORTS4)
     files+=(-F "$root/dv/unit/$bench/tb.f")
   fi
 

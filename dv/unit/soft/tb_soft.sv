@@ -9,7 +9,12 @@ module tb_soft;
   import vd_pkg::*;
 
   `include "tim/ddr4_3200.svh"
+  // Both maps give soft rank 3 to their last two ports at one window
+`ifdef VD_PORTS4
+  `include "map/h2s1.svh"
+`else
   `include "map/h3s1.svh"
+`endif
 
   // ===========================================================================
   // Settings
@@ -34,7 +39,10 @@ module tb_soft;
   // A shared RMW entry is free to the intake two cycles after the bench
   // retires its line, because the pool takes the CAS from the issue register
   localparam int unsigned RmwLag = 3;
-  localparam int unsigned StreamPorts[2] = '{6, 7};
+  // Soft ports of the map, 6 and 7 of h3s1 or 2 and 3 of h2s1
+  localparam int unsigned FirstSoftPort = NumPorts - 2;
+  localparam int unsigned LastSoftPort = NumPorts - 1;
+  localparam int unsigned StreamPorts[2] = '{FirstSoftPort, LastSoftPort};
 
   typedef enum int {
     PhaseRandom,
@@ -326,7 +334,7 @@ module tb_soft;
   // ===========================================================================
   // Random phase: a few hot banks, rows and columns so that lines of several
   // ports meet on one line often. Stream phase: sequential lines of the soft
-  // window of map h3s1, a read and a write stream per port.
+  // window of the map, a read and a write stream per port.
   function automatic bit make_line(input int unsigned p, output dram_req_t r);
     bit    write;
     int    free  [$];
@@ -1164,7 +1172,7 @@ module tb_soft;
     soft_ranks.delete();
     for (int r = 0; r < NumRanks; r++) if (!cfg.rank_hard[r]) soft_ranks.push_back(rank_t'(r));
     for (int p = 0; p < NumPorts; p++) begin
-      soft_port[p]       = (p >= 4) || (pick(3) == 0);
+      soft_port[p]       = (p >= NumPorts / 2) || (pick(3) == 0);
       cfg.port[p].enable = 1'b1;
       cfg.port[p].hard   = !soft_port[p];
     end
@@ -1199,7 +1207,7 @@ module tb_soft;
     drain();
   endtask
 
-  // Map h3s1 with soft rank 3 alone and the given scheduler settings
+  // The map with soft rank 3 alone and the given scheduler settings
   task automatic map_start(input vd_reg_pkg::soft_cfg_t sched);
     cfg           = '0;
     cfg.rank_hard = MapRankHard;
@@ -1212,7 +1220,7 @@ module tb_soft;
     for (int p = 0; p < NumPorts; p++) soft_port[p] = !MapPorts[p].hard;
   endtask
 
-  // Sequential streams through the soft window of map h3s1: a read and a
+  // Sequential streams through the soft window of the map: a read and a
   // write stream per port, each starting in a bank group of its own at a
   // random row. In bursts, a port sends 4 to 15 lines of one direction at a
   // time. Mixed, it picks the direction of every line, as a port whose read
@@ -1258,27 +1266,27 @@ module tb_soft;
   // ===========================================================================
   // Directed hold and drain cases
   // ===========================================================================
-  // Lines of soft rank 3 of map h3s1 in bank b, row 5, column b, from port 6
+  // Lines of soft rank 3 in bank b, row 5, column b, from the first soft port
   // in script order. The port frees its slots only after the line retires.
   function automatic dram_req_t script_line(input bit write, input bit partial,
                                             input int unsigned b);
     dram_req_t r;
     int        free[$];
     r = '0;
-    for (int s = 0; s < BufLines; s++) if (!slot_busy[6][write][s]) free.push_back(s);
-    r.write                     = write;
-    r.partial                   = partial;
-    r.port                      = port_t'(6);
-    r.slot                      = slot_t'(free[0]);
-    r.rank                      = 2'd3;
-    {r.bg, r.ba}                = bank_t'(b);
-    r.row                       = row_t'(5);
-    r.col                       = lcol_t'(b);
-    slot_busy[6][write][r.slot] = 1'b1;
+    for (int s = 0; s < BufLines; s++) if (!slot_busy[FirstSoftPort][write][s]) free.push_back(s);
+    r.write                                 = write;
+    r.partial                               = partial;
+    r.port                                  = port_t'(FirstSoftPort);
+    r.slot                                  = slot_t'(free[0]);
+    r.rank                                  = 2'd3;
+    {r.bg, r.ba}                            = bank_t'(b);
+    r.row                                   = row_t'(5);
+    r.col                                   = lcol_t'(b);
+    slot_busy[FirstSoftPort][write][r.slot] = 1'b1;
     return r;
   endfunction
 
-  // Soft rank 3 of map h3s1 alone, with every candidate decided at once
+  // Soft rank 3 of the map alone, with every candidate decided at once
   task automatic directed_start(input vd_reg_pkg::soft_cfg_t sched, input bit arbiter);
     phase = PhaseDirected;
     map_start(sched);
@@ -1385,8 +1393,12 @@ module tb_soft;
     directed_start('{age_cap: 8'd0, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
     soft_stall = 1'b1;
     intake_log.delete();
-    for (int unsigned i = 0; i < reads; i++) port_script[6].push_back(port_line(6, 1'b0, 5, i));
-    for (int unsigned i = 0; i < writes; i++) port_script[7].push_back(port_line(7, 1'b1, 9, i));
+    for (int unsigned i = 0; i < reads; i++) begin
+      port_script[FirstSoftPort].push_back(port_line(FirstSoftPort, 1'b0, 5, i));
+    end
+    for (int unsigned i = 0; i < writes; i++) begin
+      port_script[LastSoftPort].push_back(port_line(LastSoftPort, 1'b1, 9, i));
+    end
 
     waited = 0;
     while (intake_log.size() < reads + writes && waited < DirectedLimit) begin
@@ -1397,7 +1409,7 @@ module tb_soft;
     write_at = -1;
     foreach (intake_log[i]) begin
       if (i > 0 && intake_log[i] != intake_log[i-1]) switches++;
-      if (intake_log[i] == 7 && write_at < 0) write_at = i + 1;
+      if (intake_log[i] == LastSoftPort && write_at < 0) write_at = i + 1;
     end
     if (intake_log.size() != reads + writes) begin
       fail($sformatf("%s: %0d of %0d lines taken", name, intake_log.size(), reads + writes));
@@ -1422,11 +1434,11 @@ module tb_soft;
 
   // Soft ports kept supplied with lines for FeedCycles, the pool running.
   // The wait check above bounds every line, and each fed port must see its
-  // lines taken.
-  task automatic feed_start(input bit [NumPorts-1:0] ports);
+  // lines taken. The fed ports are the last ones, as many as given.
+  task automatic feed_start(input int unsigned ports);
     directed_start('{age_cap: 8'd0, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
     for (int p = 0; p < NumPorts; p++) begin
-      if (ports[p]) begin
+      if (p + ports >= NumPorts) begin
         soft_port[p]     = 1'b1;
         cfg.port[p].hard = 1'b0;
       end
@@ -1486,30 +1498,30 @@ module tb_soft;
     intake_case("ahead limit", 20, 1, SoftReorder ? 2 : 2, SoftReorder ? 2 : AheadLines + 1);
 
     // Three writing ports, to bank 0/1 row 0, bank 0/0 row 0 and bank 0/0
-    // row 1: port 7 follows only after port 5
-    feed_start(8'b1110_0000);
-    feed_port(5, 1'b1, bank_t'(1), 0, 0);
-    feed_port(6, 1'b1, bank_t'(0), 0, 0);
-    feed_port(7, 1'b1, bank_t'(0), 1, 0);
+    // row 1: the last port follows only after the first
+    feed_start(3);
+    feed_port(LastSoftPort - 2, 1'b1, bank_t'(1), 0, 0);
+    feed_port(LastSoftPort - 1, 1'b1, bank_t'(0), 0, 0);
+    feed_port(LastSoftPort, 1'b1, bank_t'(0), 1, 0);
     feed_case("three ports", 1'b0);
 
     // Four ports: writes to bank 1/0 row 0, bank 0/0 row 0 and bank 0/0
     // row 1, and reads of bank 2/0
-    feed_start(8'b1111_0000);
-    feed_port(4, 1'b1, bank_t'(4), 0, 0);
-    feed_port(5, 1'b1, bank_t'(0), 0, 0);
-    feed_port(6, 1'b1, bank_t'(0), 1, 0);
-    feed_port(7, 1'b0, bank_t'(8), 0, 0);
+    feed_start(4);
+    feed_port(LastSoftPort - 3, 1'b1, bank_t'(4), 0, 0);
+    feed_port(LastSoftPort - 2, 1'b1, bank_t'(0), 0, 0);
+    feed_port(LastSoftPort - 1, 1'b1, bank_t'(0), 1, 0);
+    feed_port(LastSoftPort, 1'b0, bank_t'(8), 0, 0);
     feed_case("four ports", 1'b0);
 
     // Two ports of partial writes to two rows of one bank, which keep the
-    // shared RMW entries full: every second line of port 6, every line of
-    // port 7
+    // shared RMW entries full: every second line of the first soft port,
+    // every line of the last
     for (int k = 2; k <= 3; k++) begin
-      feed_start(8'b1100_0000);
-      feed_port(6, 1'b1, bank_t'(0), 0, k);
-      feed_port(7, 1'b1, bank_t'(0), 1, 1);
-      feed_case($sformatf("partial writes, every %0d on port 6", k), 1'b1);
+      feed_start(2);
+      feed_port(FirstSoftPort, 1'b1, bank_t'(0), 0, k);
+      feed_port(LastSoftPort, 1'b1, bank_t'(0), 1, 1);
+      feed_case($sformatf("partial writes, every %0d on port %0d", k, FirstSoftPort), 1'b1);
     end
   endtask
 
@@ -1585,10 +1597,10 @@ module tb_soft;
         fail($sformatf("reopen case %0d: row 5 of bank 0 not open beside the held read", offset));
       end
 
-      reopen_pre  = -1;
-      pa_release  = int'(cycle) + 6;
-      port_due[7] = cycle + 6 + offset;
-      port_script[7].push_back(port_line(7, 1'b0, 5, 1));
+      reopen_pre             = -1;
+      pa_release             = int'(cycle) + 6;
+      port_due[LastSoftPort] = cycle + 6 + offset;
+      port_script[LastSoftPort].push_back(port_line(LastSoftPort, 1'b0, 5, 1));
 
       waited = 0;
       while ((n_lines < 3 || inflight.size() > 0) && waited < DirectedLimit) begin
@@ -1599,7 +1611,7 @@ module tb_soft;
         fail($sformatf(
              "reopen case %0d: lines still in flight after %0d cycles", offset, DirectedLimit));
       end else begin
-        lead = reopen_pre - int'(take_cycle[7]);
+        lead = reopen_pre - int'(take_cycle[LastSoftPort]);
         $display("tb_soft: reopen case, read of the open row taken %0d cycles before the PRE",
                  lead);
         if (lead >= 0 && lead <= 2) leads_seen[lead] = 1'b1;
@@ -1621,7 +1633,8 @@ module tb_soft;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     trace = $test$plusargs("TRACE");
     void'($urandom(seed));
-    $display("tb_soft: seed %0d, %s build", seed, SoftReorder ? "full" : "min");
+    $display("tb_soft: seed %0d, %s build, %0d ports", seed, SoftReorder ? "full" : "min",
+             NumPorts);
 
     errors     = 0;
     next_seq   = 0;
