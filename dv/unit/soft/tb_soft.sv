@@ -139,6 +139,7 @@ module tb_soft;
   bit                         soft_stall;
   int                         blocked_bank = -1;
   int                         pa_release = -1;
+  int                         prea_at = -1;
   int unsigned                n_read_cas = 0;
 
   assign no_hard  = '0;
@@ -457,8 +458,10 @@ module tb_soft;
     cas = '0;
     pa  = '0;
 
-    // CAS of a soft rank, first slot unless it was dropped
+    // CAS of a soft rank, first slot unless it was dropped. Rank 3 takes
+    // none while a PREA waits for it.
     for (int r = 0; r < NumRanks; r++) begin
+      if (prea_at >= 0 && r == 3) continue;
       if (!cfg.rank_hard[r] && (live_cas(r, 0) || live_cas(r, 1))) ranks.push_back(r);
     end
     if (ranks.size() > 0 && pick(99) < cas_rate) begin
@@ -489,7 +492,8 @@ module tb_soft;
     end
     if (cas.valid) cas.phase = phase_t'(pick(3));
 
-    // PREA now and then, else a soft PRE or ACT, else a hard one
+    // PREA now and then, else a soft PRE or ACT, else a hard one. A PREA
+    // waiting for rank 3 goes first, as soon as the rank allows it.
     ranks.delete();
     for (int r = 0; r < NumRanks; r++) begin
       if (!cfg.rank_hard[r] && !(prev_cas.valid && prev_cas.rank == rank_t'(r)) &&
@@ -498,7 +502,13 @@ module tb_soft;
         ranks.push_back(r);
       end
     end
-    if (ranks.size() > 0 && pick(999) < prea_rate) begin
+    if (prea_at >= 0 && int'(cycle) >= prea_at && ranks.size() > 0 && ranks[$] == 3) begin
+      pa.valid = 1'b1;
+      pa.cmd   = CmdPrea;
+      pa.rank  = 2'd3;
+      pa.src   = SrcMaint;
+      n_prea++;
+    end else if (ranks.size() > 0 && pick(999) < prea_rate) begin
       pa.valid = 1'b1;
       pa.cmd   = CmdPrea;
       pa.rank  = rank_t'(ranks[pick(ranks.size()-1)]);
@@ -860,6 +870,10 @@ module tb_soft;
         bank_open[pa_issue.rank][b] = 1'b0;
       end
       CmdPrea: begin
+        if (prea_at >= 0 && pa_issue.rank == 2'd3) begin
+          reopen_pre = int'(cycle);
+          prea_at    = -1;
+        end
         for (int i = 0; i < NumBanks; i++) bank_open[pa_issue.rank][i] = 1'b0;
       end
       default: ;
@@ -1571,12 +1585,23 @@ module tb_soft;
   // offered a CAS while its row is closed. The runs must take the read in
   // the cycle of the PRE and in each of the two cycles before it, where the
   // pool learns of the PRE only after the read's bank lookup.
-  task automatic reopen_phase();
-    bit [2:0] leads_seen;
+  //
+  // The PREA variant closes the row with a PREA of the stub at the chosen
+  // cycle instead, with no other line in the pool and the read's CAS held
+  // until then. It is the form of the hazard that BUILD=min can meet,
+  // because there the PRE of a line always comes before the ACT of that
+  // older line and so before any offer to the younger read.
+  task automatic reopen_phase(input bit prea);
+    string       name;
+    string       command;
+    bit    [2:0] leads_seen;
+    name       = prea ? "PREA reopen case" : "reopen case";
+    command    = prea ? "PREA" : "PRE";
     leads_seen = '0;
     for (int offset = -4; offset <= 2; offset++) begin
       dram_req_t   miss;
       int unsigned waited;
+      int unsigned lines;
       int          lead;
 
       directed_start('{age_cap: 8'd64, wr_high: 5'd0, wr_low: 5'd0, qos_age: 8'd0}, 1'b0);
@@ -1588,41 +1613,47 @@ module tb_soft;
         waited++;
       end
 
-      blocked_bank = 0;
-      miss         = script_line(1'b0, 1'b0, 0);
-      miss.row     = row_t'(9);
-      script.push_back(miss);
+      if (!prea) begin
+        blocked_bank = 0;
+        miss         = script_line(1'b0, 1'b0, 0);
+        miss.row     = row_t'(9);
+        script.push_back(miss);
+      end
       repeat (24) @(posedge clk);
-      if (!bank_open[3][0] || bank_row[3][0] != row_t'(5) || inflight.size() != 1) begin
-        fail($sformatf("reopen case %0d: row 5 of bank 0 not open beside the held read", offset));
+      if (!bank_open[3][0] || bank_row[3][0] != row_t'(5) || inflight.size() != (prea ? 0 : 1))
+      begin
+        fail($sformatf("%s %0d: row 5 of bank 0 not open beside the held read", name, offset));
       end
 
-      reopen_pre             = -1;
-      pa_release             = int'(cycle) + 6;
+      reopen_pre = -1;
+      if (prea) prea_at = int'(cycle) + 6;
+      else pa_release = int'(cycle) + 6;
       port_due[LastSoftPort] = cycle + 6 + offset;
       port_script[LastSoftPort].push_back(port_line(LastSoftPort, 1'b0, 5, 1));
 
+      lines  = prea ? 2 : 3;
       waited = 0;
-      while ((n_lines < 3 || inflight.size() > 0) && waited < DirectedLimit) begin
+      while ((n_lines < lines || inflight.size() > 0) && waited < DirectedLimit) begin
         @(posedge clk);
         waited++;
       end
-      if (n_lines < 3 || inflight.size() > 0 || reopen_pre < 0) begin
-        fail($sformatf(
-             "reopen case %0d: lines still in flight after %0d cycles", offset, DirectedLimit));
+      if (n_lines < lines || inflight.size() > 0 || reopen_pre < 0) begin
+        fail($sformatf("%s %0d: lines still in flight after %0d cycles", name, offset, DirectedLimit
+             ));
       end else begin
         lead = reopen_pre - int'(take_cycle[LastSoftPort]);
-        $display("tb_soft: reopen case, read of the open row taken %0d cycles before the PRE",
-                 lead);
+        $display("tb_soft: %s, read of the open row taken %0d cycles before the %s", name, lead,
+                 command);
         if (lead >= 0 && lead <= 2) leads_seen[lead] = 1'b1;
       end
       pa_release   = -1;
+      prea_at      = -1;
       blocked_bank = -1;
       drain();
     end
     if (leads_seen != '1) begin
       fail($sformatf(
-           "reopen case: reads taken 0, 1 and 2 cycles before the PRE, seen %b", leads_seen));
+           "%s: reads taken 0, 1 and 2 cycles before the %s, seen %b", name, command, leads_seen));
     end
   endtask
 
@@ -1649,7 +1680,9 @@ module tb_soft;
     n_lines = 0;
     if (SoftReorder) no_hold_phase();
     n_lines = 0;
-    reopen_phase();
+    reopen_phase(1'b0);
+    n_lines = 0;
+    reopen_phase(1'b1);
     n_lines = 0;
     intake_phase();
     n_lines = 0;
@@ -1693,7 +1726,7 @@ module tb_soft;
   initial begin
     #(2.5 * (RandomCycles + 2 * (StreamWarmup + StreamWindow) + 3 * DrainLimit
            + NoHoldWait + DirectedLimit + FeedCases * (FeedCycles + DirectedLimit)
-           + ReopenCases * (2 * DirectedLimit + DrainLimit) + 1000));
+           + 2 * ReopenCases * (2 * DirectedLimit + DrainLimit) + 1000));
     $display("TEST FAILED");
     $fatal(1, "watchdog");
   end
