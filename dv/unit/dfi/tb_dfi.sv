@@ -92,13 +92,13 @@ module tb_dfi;
   // Issue register of the arbiter, one cycle after the decision
   issued_t          issue_reg;
 
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issue_reg <= '0;
-    end else begin
-      issue_reg <= '{cas: cas_issue, pa: pa_issue, ack: '0};
-    end
-  end
+  vd_issue_reg_stub u_issue_reg (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cas_i   (cas_issue),
+    .pa_i    (pa_issue),
+    .issued_o(issue_reg)
+  );
 
   vd_dfi u_dut (
     .clk_i         (clk),
