@@ -53,6 +53,13 @@ module vd_maint_monitor
     longint copy_hi;
   } layout_t;
 
+  // Slots that the frame check places commands and grants in
+  typedef enum int {
+    SlotRefresh,  // REF of the rank
+    SlotScrub,    // scrub command of the rank
+    SlotUpdate    // rise of a DFI update grant
+  } slot_e;
+
   // Runs of one window length: window 0 of frame 0 begins in a cycle of
   // [origin_lo, origin_hi]. Windows that begin in [win_from, win_to) and
   // commands of [ev_from, ev_to) belong to the run, and -1 leaves it open.
@@ -1256,6 +1263,31 @@ module vd_maint_monitor
     start  = at - offset;
   endfunction
 
+  // Whether cycle at lies in a slot of the given kind under any layout that
+  // may be active in its window, with its place in the frame
+  function automatic bit in_slot(slot_e kind, int rank, longint at, longint origin, longint window,
+                                 output longint start, output longint n, output longint offset);
+    int first;
+    int last;
+    place(at, origin, window, start, n, offset);
+    layouts_at(start, first, last);
+    for (int k = first; k <= last; k++) begin
+      cfg_t   c;
+      longint update;
+      bit     refresh;
+      c = layouts[k].cfg;
+      if (kind == SlotUpdate) begin
+        update = update_slot_len(c);
+        if (n == 1 && update != 0 && offset >= update_drain(c) + 3 && offset <= update - 1)
+          return 1'b1;
+      end else begin
+        refresh = ref_window(c, rank, n) && offset >= 4 && offset <= refresh_slot_len(c, rank) + 3;
+        if (refresh && (kind == SlotScrub || c.refresh.ref_en)) return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // Violations of the frame rules of epoch e with window 0 of frame 0 at
   // origin. Only windows that begin after from and end before upto are
   // checked, and only commands of the epoch's own cycles.
@@ -1335,26 +1367,10 @@ module vd_maint_monitor
         longint start;
         longint n;
         longint offset;
-        bit     allowed;
-        int     first;
-        int     last;
         at = longint'(events[r][int'(CmdRef)][i]);
         if (at < ev_from || at >= ev_to) continue;
         if (entry_ref(r, ref_ncks[r][i])) continue;
-        place(at, origin, window, start, n, offset);
-        layouts_at(start, first, last);
-        allowed = 1'b0;
-        for (int k = first; k <= last; k++) begin
-          cfg_t c;
-          c = layouts[k].cfg;
-          if (c.refresh.ref_en && ref_window(
-                  c, r, n
-              ) && offset >= 4 && offset <= refresh_slot_len(
-                  c, r
-              ) + 3)
-            allowed = 1'b1;
-        end
-        if (!allowed) begin
+        if (!in_slot(SlotRefresh, r, at, origin, window, start, n, offset)) begin
           bad++;
           if (verbose)
             fail($sformatf("REF of rank %0d in cycle %0d, window %0d offset %0d", r, at, n, offset
@@ -1378,21 +1394,9 @@ module vd_maint_monitor
           longint start;
           longint n;
           longint offset;
-          bit     allowed;
-          int     first;
-          int     last;
           at = longint'(scrub_events[r][int'(kinds[j])][i]);
           if (at < ev_from || at >= ev_to) continue;
-          place(at, origin, window, start, n, offset);
-          layouts_at(start, first, last);
-          allowed = 1'b0;
-          for (int k = first; k <= last; k++) begin
-            cfg_t c;
-            c = layouts[k].cfg;
-            if (ref_window(c, r, n) && offset >= 4 && offset <= refresh_slot_len(c, r) + 3)
-              allowed = 1'b1;
-          end
-          if (!allowed) begin
+          if (!in_slot(SlotScrub, r, at, origin, window, start, n, offset)) begin
             bad++;
             if (verbose)
               fail($sformatf(
@@ -1462,27 +1466,9 @@ module vd_maint_monitor
       longint start;
       longint n;
       longint offset;
-      bit     allowed;
-      int     first;
-      int     last;
       rise = longint'(grants[i].rise);
       if (rise < ev_from || rise >= ev_to) continue;
-      place(rise, origin, window, start, n, offset);
-      layouts_at(start, first, last);
-      allowed = 1'b0;
-      for (int k = first; k <= last; k++) begin
-        cfg_t c;
-        c = layouts[k].cfg;
-        if (n == 1 && update_slot_len(
-                c
-            ) != 0 && offset >= update_drain(
-                c
-            ) + 3 && offset <= update_slot_len(
-                c
-            ) - 1)
-          allowed = 1'b1;
-      end
-      if (!allowed) begin
+      if (!in_slot(SlotUpdate, 0, rise, origin, window, start, n, offset)) begin
         bad++;
         if (verbose)
           fail($sformatf(
