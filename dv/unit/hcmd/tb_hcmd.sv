@@ -65,13 +65,13 @@ module tb_hcmd;
   // The stub decides in the middle of a cycle, and the front end learns of
   // the decision from the issue register in the next cycle, as from the
   // arbiter.
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      issued <= '0;
-    end else begin
-      issued <= '{cas: cas_issue, pa: pa_issue, ack: '0};
-    end
-  end
+  vd_issue_reg_stub u_issue_reg (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cas_i   (cas_issue),
+    .pa_i    (pa_issue),
+    .issued_o(issued)
+  );
 
   // ===========================================================================
   // Bookkeeping

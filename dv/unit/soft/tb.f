@@ -5,4 +5,5 @@
 -F ../../../rtl/units/vd_soft.f
 -F ../../../rtl/units/vd_timing.f
 -F ../../../rtl/units/vd_arb.f
+../common/vd_issue_reg_stub.sv
 tb_soft.sv

@@ -177,10 +177,13 @@ module tb_soft;
   assign pa_issue  = use_arb ? arb_pa : stub_pa;
 
   // Issue register of the stub, loaded as the arbiter loads its copies
-  always_ff @(posedge clk or negedge rst_n) begin
-    if (!rst_n) stub_issued <= '0;
-    else stub_issued <= '{cas: stub_cas, pa: stub_pa, ack: '0};
-  end
+  vd_issue_reg_stub u_issue_reg (
+    .clk_i   (clk),
+    .rst_ni  (rst_n),
+    .cas_i   (stub_cas),
+    .pa_i    (stub_pa),
+    .issued_o(stub_issued)
+  );
 
   assign issued = use_arb ? arb_issued[CopySoft] : stub_issued;
 
