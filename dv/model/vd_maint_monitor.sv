@@ -5,6 +5,7 @@
 module vd_maint_monitor
   import vd_pkg::*;
   import vd_dfi_pkg::*;
+  import vd_dfi_cmd_pkg::*;
   import vd_reg_pkg::*;
   import vd_ref_pkg::*;
 (
@@ -504,22 +505,9 @@ module vd_maint_monitor
     end
   endfunction
 
-  function automatic cmd_e decode(dfi_cmd_t bus);
-    if (!bus.act_n) return CmdAct;
-    case (bus.address[16:14])
-      3'b000:  return CmdMrs;
-      3'b001:  return CmdRef;
-      3'b010:  return bus.address[10] ? CmdPrea : CmdPre;
-      3'b100:  return CmdWr;
-      3'b101:  return CmdRd;
-      3'b110:  return bus.address[10] ? CmdZqcl : CmdZqcs;
-      default: return CmdNop;
-    endcase
-  endfunction
-
   function automatic void decode_phase(int phase, dfi_cmd_t bus);
     cmd_e kind;
-    kind = decode(bus);
+    kind = decode_cmd(bus);
     for (int r = 0; r < NumRanks; r++) begin
       bit selected;
       selected = !bus.cs_n[r];

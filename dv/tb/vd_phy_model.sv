@@ -5,6 +5,7 @@
 module vd_phy_model
   import vd_pkg::*;
   import vd_dfi_pkg::*;
+  import vd_dfi_cmd_pkg::*;
   import vd_reg_pkg::timing_t;
   import vd_reg_pkg::dfi_cfg_t;
 #(
@@ -321,19 +322,6 @@ module vd_phy_model
   // ===========================================================================
   // Command decode
   // ===========================================================================
-  function automatic cmd_e decode(input dfi_cmd_t bus);
-    if (!bus.act_n) return CmdAct;
-    case (bus.address[16:14])
-      3'b000:  return CmdMrs;
-      3'b001:  return CmdRef;
-      3'b010:  return bus.address[10] ? CmdPrea : CmdPre;
-      3'b100:  return CmdWr;
-      3'b101:  return CmdRd;
-      3'b110:  return bus.address[10] ? CmdZqcl : CmdZqcs;
-      default: return CmdNop;
-    endcase
-  endfunction
-
   // Bursts of two ranks need tRTR idle clocks between them on DQ
   function automatic void check_dq(input longint nck, input int rank, input cmd_e cmd,
                                    input longint first);
@@ -400,7 +388,7 @@ module vd_phy_model
 
   function automatic void decode_phase(input longint nck, input dfi_cmd_t bus);
     /*verilator no_inline_task*/
-    cmd_e cmd = decode(bus);
+    cmd_e cmd = decode_cmd(bus);
 
     // ACT carries the row on A16..A14, so only other commands are compared
     if (!(&bus.cs_n) && bus.act_n && bus.address[16:14] != {bus.ras_n, bus.cas_n, bus.we_n}) begin
