@@ -106,21 +106,7 @@ task automatic soft_write(int unsigned port, id_t id, addr_t addr, logic [7:0] l
                           logic [2:0] size, burst_e burst, bit partial, qos_t qos);
   data_t data[$];
   strb_t strb[$];
-  for (int unsigned n = 0; n <= len; n++) begin
-    int unsigned low;
-    int unsigned high;
-    data_t       beat_data;
-    strb_t       beat_strb;
-    beat_lanes(addr, len, size, burst, n, low, high);
-    beat_data = '0;
-    beat_strb = '0;
-    for (int unsigned k = low; k <= high; k++) begin
-      beat_data[8*k+:8] = 8'($urandom);
-      beat_strb[k]      = !partial || ($urandom_range(7) != 0);
-    end
-    data.push_back(beat_data);
-    strb.push_back(beat_strb);
-  end
+  random_beats(addr, len, size, burst, partial, data, strb);
   `VD_PORT_CALL(port, post_write(id, addr, len, size, burst, data, strb, qos, 1'b0))
 endtask
 
@@ -163,19 +149,17 @@ endtask
 // One legal burst of random type, size, length and QoS inside the region
 task automatic soft_random_burst(int unsigned port, bit write, soft_region_t region,
                                  bit narrow_only = 1'b0);
-  int unsigned           pick;
-  int unsigned           bank;
-  burst_e                burst;
-  logic            [2:0] size;
-  logic            [7:0] len;
-  addr_t                 addr;
-  longint unsigned       bytes;
-  id_t                   id;
-  qos_t                  qos;
+  int unsigned       pick;
+  int unsigned       bank;
+  burst_e            burst;
+  logic        [2:0] size;
+  logic        [7:0] len;
+  addr_t             addr;
+  id_t               id;
+  qos_t              qos;
 
   pick = $urandom_range(99);
   size = ($urandom_range(1) == 0 && !narrow_only) ? 3'd5 : 3'($urandom_range(4));
-  bytes = 64'd1 << size;
   id = id_t'($urandom_range(3));
   qos = qos_t'($urandom_range(15));
   bank = $urandom_range(region.banks - 1);
@@ -195,25 +179,7 @@ task automatic soft_random_burst(int unsigned port, bit write, soft_region_t reg
       LineBytes - 1
   ));
 
-  if (pick < 20) begin
-    burst = BurstWrap;
-    case ($urandom_range(
-        3
-    ))
-      0:       len = 8'd1;
-      1:       len = 8'd3;
-      2:       len = 8'd7;
-      default: len = 8'd15;
-    endcase
-    addr = (addr >> size) << size;
-  end else if (pick < 35) begin
-    burst = BurstFixed;
-    len   = 8'($urandom_range(7));
-  end else begin
-    burst = BurstIncr;
-    len   = 8'($urandom_range(15));
-    while (len > 0 && ((addr >> size) << size) % 4096 + (longint'(len) + 1) * bytes > 4096) len--;
-  end
+  random_shape(pick, size, addr, burst, len);
 
   if (write) soft_write(port, id, addr, len, size, burst, $urandom_range(3) == 0, qos);
   else soft_read(port, id, addr, len, size, burst, qos);

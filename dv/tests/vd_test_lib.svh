@@ -119,11 +119,9 @@ endtask
 // ---------------------------------------------------------------------------
 // Random bytes on every active lane, with about one strobe in eight
 // cleared when partial is set
-task automatic write_random(int unsigned port, id_t id, addr_t addr, logic [7:0] len,
-                            logic [2:0] size, burst_e burst, bit partial = 1'b0, logic lock = 1'b0);
+function automatic void random_beats(addr_t addr, logic [7:0] len, logic [2:0] size, burst_e burst,
+                                     bit partial, output data_t data[$], output strb_t strb[$]);
   /*verilator no_inline_task*/
-  data_t data[$];
-  strb_t strb[$];
   for (int unsigned n = 0; n <= len; n++) begin
     int unsigned low;
     int unsigned high;
@@ -139,6 +137,42 @@ task automatic write_random(int unsigned port, id_t id, addr_t addr, logic [7:0]
     data.push_back(beat_data);
     strb.push_back(beat_strb);
   end
+endfunction
+
+// Type and length of a random burst from pick (0 to 99): WRAP on an aligned
+// address, FIXED, or INCR kept inside its 4 KiB page
+function automatic void random_shape(int unsigned pick, logic [2:0] size, inout addr_t addr,
+                                     output burst_e burst, output logic [7:0] len);
+  /*verilator no_inline_task*/
+  longint unsigned bytes;
+  bytes = 64'd1 << size;
+  if (pick < 20) begin
+    burst = BurstWrap;
+    case ($urandom_range(
+        3
+    ))
+      0:       len = 8'd1;
+      1:       len = 8'd3;
+      2:       len = 8'd7;
+      default: len = 8'd15;
+    endcase
+    addr = (addr >> size) << size;
+  end else if (pick < 35) begin
+    burst = BurstFixed;
+    len   = 8'($urandom_range(7));
+  end else begin
+    burst = BurstIncr;
+    len   = 8'($urandom_range(15));
+    while (len > 0 && ((addr >> size) << size) % 4096 + (longint'(len) + 1) * bytes > 4096) len--;
+  end
+endfunction
+
+task automatic write_random(int unsigned port, id_t id, addr_t addr, logic [7:0] len,
+                            logic [2:0] size, burst_e burst, bit partial = 1'b0, logic lock = 1'b0);
+  /*verilator no_inline_task*/
+  data_t data[$];
+  strb_t strb[$];
+  random_beats(addr, len, size, burst, partial, data, strb);
   axi_write(port, id, addr, len, size, burst, data, strb, lock);
 endtask
 

@@ -86,20 +86,18 @@ endtask
 task automatic random_burst(int unsigned port, bit write, int unsigned rows, int unsigned first_col,
                             int unsigned cols);
   /*verilator no_inline_task*/
-  int unsigned           slots;
-  int unsigned           pick;
-  burst_e                burst;
-  logic            [2:0] size;
-  logic            [7:0] len;
-  addr_t                 addr;
-  longint unsigned       bytes;
-  id_t                   id;
-  logic                  lock;
+  int unsigned       slots;
+  int unsigned       pick;
+  burst_e            burst;
+  logic        [2:0] size;
+  logic        [7:0] len;
+  addr_t             addr;
+  id_t               id;
+  logic              lock;
 
   slots = 1 << active_cfg.port[port].banks_log2;
   pick = $urandom_range(99);
   size = ($urandom_range(1) == 0) ? 3'd5 : 3'($urandom_range(4));
-  bytes = 64'd1 << size;
   id = id_t'($urandom_range(3));
   lock = $urandom_range(15) == 0;
   addr = port_cell(
@@ -116,25 +114,7 @@ task automatic random_burst(int unsigned port, bit write, int unsigned rows, int
       LineBytes - 1
   ));
 
-  if (pick < 20) begin
-    burst = BurstWrap;
-    case ($urandom_range(
-        3
-    ))
-      0:       len = 8'd1;
-      1:       len = 8'd3;
-      2:       len = 8'd7;
-      default: len = 8'd15;
-    endcase
-    addr = (addr >> size) << size;
-  end else if (pick < 35) begin
-    burst = BurstFixed;
-    len   = 8'($urandom_range(7));
-  end else begin
-    burst = BurstIncr;
-    len   = 8'($urandom_range(15));
-    while (len > 0 && ((addr >> size) << size) % 4096 + (longint'(len) + 1) * bytes > 4096) len--;
-  end
+  random_shape(pick, size, addr, burst, len);
 
   if (write) write_random(port, id, addr, len, size, burst, $urandom_range(3) == 0, lock);
   else axi_read(port, id, addr, len, size, burst, lock);
