@@ -896,6 +896,20 @@ function automatic void init_case(output logic [31:0] word0[$], output logic [31
   end
 endfunction
 
+// The table of init_case with rank 3 left out of every command for all
+// ranks, so the init leaves its CKE low
+task automatic load_init_case_without_rank3();
+  /*verilator no_inline_task*/
+  logic [31:0] word0[$];
+  logic [31:0] word1[$];
+  init_case(word0, word1);
+  foreach (word0[e]) begin
+    if (word0[e][2:0] != 0 && word0[e][7:4] == 4'hF) word0[e][7:4] = 4'b0111;
+    reg_write(RegInitTable + 16'(8 * e), word0[e]);
+    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
+  end
+endtask
+
 // The DFI init handshake, the reset and CKE waits and the MRS order
 typedef struct {
   int unsigned rank;
@@ -1176,8 +1190,6 @@ endfunction
 task automatic test_cke_low_traffic();
   /*verilator no_inline_task*/
   cfg_t          cfg;
-  logic   [31:0] word0    [$];
-  logic   [31:0] word1    [$];
   logic   [31:0] value;
   longint        init_end;
   longint        pdx;
@@ -1199,12 +1211,7 @@ task automatic test_cke_low_traffic();
   program_cfg(cfg);
   commit_expect(cfg, CommitOk);
 
-  init_case(word0, word1);
-  foreach (word0[e]) begin
-    if (word0[e][2:0] != 0 && word0[e][7:4] == 4'hF) word0[e][7:4] = 4'b0111;
-    reg_write(RegInitTable + 16'(8 * e), word0[e]);
-    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
-  end
+  load_init_case_without_rank3();
   reg_write(RegCtrl, 32'(1) << CtrlInitStart);
   for (int i = 0; i < 2000; i++) begin
     reg_read(RegStatus, value);
@@ -1259,8 +1266,6 @@ task automatic test_cke_low_commit_init();
   /*verilator no_inline_task*/
   cfg_t                spare;
   cfg_t                bad;
-  logic         [31:0] word0          [$];
-  logic         [31:0] word1          [$];
   logic         [31:0] value;
   commit_code_e        code;
   bit                  busy_at_commit;
@@ -1283,12 +1288,7 @@ task automatic test_cke_low_commit_init();
   u_phy.g_rank[3].u_dram.start_initialised();
   program_cfg(spare);
   commit_expect(spare, CommitOk);
-  init_case(word0, word1);
-  foreach (word0[e]) begin
-    if (word0[e][2:0] != 0 && word0[e][7:4] == 4'hF) word0[e][7:4] = 4'b0111;
-    reg_write(RegInitTable + 16'(8 * e), word0[e]);
-    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
-  end
+  load_init_case_without_rank3();
 
   // The shadow copy is written first, so the commit goes in while INIT_BUSY
   // is set

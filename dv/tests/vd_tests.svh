@@ -938,8 +938,6 @@ endtask
 task automatic refuse_cke_low();
   cfg_t        spare;
   cfg_t        bad;
-  logic [31:0] word0 [$];
-  logic [31:0] word1 [$];
   logic [31:0] value;
 
   spare                = make_cfg("h4");
@@ -960,12 +958,7 @@ task automatic refuse_cke_low();
   program_cfg(spare);
   shadow_cfg = spare;
   commit_expect(spare, CommitOk);
-  init_case(word0, word1);
-  foreach (word0[e]) begin
-    if (word0[e][2:0] != 0 && word0[e][7:4] == 4'hF) word0[e][7:4] = 4'b0111;
-    reg_write(RegInitTable + 16'(8 * e), word0[e]);
-    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
-  end
+  load_init_case_without_rank3();
   reg_write(RegCtrl, 32'(1) << CtrlInitStart);
   for (int i = 0; i < 2000; i++) begin
     reg_read(RegStatus, value);
