@@ -146,11 +146,12 @@ failing test shows.
    * - Soft bench in BUILD=min
      - In BUILD=min the bench's reopen case (a line to the row that a PRE
        closes in the cycle it enters the pool) cannot fail, and no case of
-       this kind can. The PRE serves a line that is already in the pool and
-       so older, and under FCFS that line's ACT comes before any offer to
-       the younger one. The full build and ``stage_soft_pre_reopen`` cover this form of
-       the hazard. The form that BUILD=min can meet, a PREA with no older
-       line in the pool, has its own case in ``unit_soft`` in both builds.
+       this kind can. The PRE serves a line that entered the pool before
+       the new one, and under FCFS the ACT of that older line comes before
+       any offer to the new line. The full build and ``stage_soft_pre_reopen`` cover
+       this form of the hazard. The form that BUILD=min can meet, a PREA
+       with no older line in the pool, has a case of its own in
+       ``unit_soft`` in both builds.
    * - Hard head timing
      - vd_hcmd applies its issue register copy to the offered head, which
        puts about 0.5 ns of logic in front of the candidate evaluation of
