@@ -58,29 +58,37 @@ module vd_timing
   // ===========================================================================
   // Limits and constraint state
   // ===========================================================================
-  limit_t                                                         rc_rcd;
-  bus_tab_t                                                       bus_tab;
-  logic       [    NumLoads-1:0][NumPhases-1:0][    CntWidth-1:0] load;
-  logic       [NumLongLoads-1:0][NumPhases-1:0][LongCntWidth-1:0] load_long;
-  limit_t     [    PhaseMax-1:0]                                  rcd_bound;
-  limit_t     [   NumPhases-1:0]                                  ras_bound;
-  rank_view_t [       Ranks-1:0]                                  rank;
-  own_view_t  [  Requestors-1:0]                                  own;
+  limit_t                                                           rc_rcd;
+  bus_tab_t                                                         bus_tab;
+  logic         [    NumLoads-1:0][NumPhases-1:0][    CntWidth-1:0] load;
+  logic         [NumLongLoads-1:0][NumPhases-1:0][LongCntWidth-1:0] load_long;
+  limit_t       [    PhaseMax-1:0]                                  rcd_bound;
+  limit_t       [   NumPhases-1:0]                                  ras_bound;
+  phase_mask_t  [    NumLoads-1:0][NumPhases-1:0]                   load_after;
+  phase_mask_t  [NumLongLoads-1:0][NumPhases-1:0]                   load_long_after;
+  phase_mask_t  [   NumPhases-1:0]                                  ras_after;
+  phase_reach_t [   NumPhases-1:0]                                  rcd_reach;
+  rank_view_t   [       Ranks-1:0]                                  rank;
+  own_view_t    [  Requestors-1:0]                                  own;
 
   vd_timing_limit #(
     .CntWidth    (CntWidth),
     .LongCntWidth(LongCntWidth)
   ) u_limit (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .timing_i   (timing_i),
-    .rc_rcd_o   (rc_rcd),
-    .effect_o   (effect_o),
-    .bus_tab_o  (bus_tab),
-    .load_o     (load),
-    .load_long_o(load_long),
-    .rcd_bound_o(rcd_bound),
-    .ras_bound_o(ras_bound)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .timing_i         (timing_i),
+    .rc_rcd_o         (rc_rcd),
+    .effect_o         (effect_o),
+    .bus_tab_o        (bus_tab),
+    .load_o           (load),
+    .load_long_o      (load_long),
+    .rcd_bound_o      (rcd_bound),
+    .ras_bound_o      (ras_bound),
+    .load_after_o     (load_after),
+    .load_long_after_o(load_long_after),
+    .ras_after_o      (ras_after),
+    .rcd_reach_o      (rcd_reach)
   );
 
   vd_timing_state #(
@@ -89,28 +97,32 @@ module vd_timing
     .CntWidth    (CntWidth),
     .LongCntWidth(LongCntWidth)
   ) u_state (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_ni),
-    .rc_rcd_i   (rc_rcd),
-    .bus_tab_i  (bus_tab),
-    .load_i     (load),
-    .load_long_i(load_long),
-    .rcd_bound_i(rcd_bound),
-    .ras_bound_i(ras_bound),
-    .cas_issue_i(cas_issue_i),
-    .pa_issue_i (pa_issue_i),
-    .cas_offer_i(cas_offer_i),
-    .pa_offer_i (pa_offer_i),
-    .cas_grant_i(cas_grant_i),
-    .cas_phase_i(cas_phase_i),
-    .pa_grant_i (pa_grant_i),
-    .pa_phase_i (pa_phase_i),
-    .bus_o      (bus_o),
-    .follow_ok_o(follow_ok_o),
-    .last_rank_o(last_rank_o),
-    .rank_o     (rank),
-    .own_o      (own),
-    .cas_ready_o(cas_ready_o)
+    .clk_i            (clk_i),
+    .rst_ni           (rst_ni),
+    .rc_rcd_i         (rc_rcd),
+    .bus_tab_i        (bus_tab),
+    .load_i           (load),
+    .load_long_i      (load_long),
+    .rcd_bound_i      (rcd_bound),
+    .ras_bound_i      (ras_bound),
+    .load_after_i     (load_after),
+    .load_long_after_i(load_long_after),
+    .ras_after_i      (ras_after),
+    .rcd_reach_i      (rcd_reach),
+    .cas_issue_i      (cas_issue_i),
+    .pa_issue_i       (pa_issue_i),
+    .cas_offer_i      (cas_offer_i),
+    .pa_offer_i       (pa_offer_i),
+    .cas_grant_i      (cas_grant_i),
+    .cas_phase_i      (cas_phase_i),
+    .pa_grant_i       (pa_grant_i),
+    .pa_phase_i       (pa_phase_i),
+    .bus_o            (bus_o),
+    .follow_ok_o      (follow_ok_o),
+    .last_rank_o      (last_rank_o),
+    .rank_o           (rank),
+    .own_o            (own),
+    .cas_ready_o      (cas_ready_o)
   );
 
   // ===========================================================================

@@ -27,7 +27,13 @@ module vd_timing_limit
     output logic        [    NumLoads-1:0][NumPhases-1:0][    CntWidth-1:0] load_o,
     output logic        [NumLongLoads-1:0][NumPhases-1:0][LongCntWidth-1:0] load_long_o,
     output limit_t      [    PhaseMax-1:0]                                  rcd_bound_o,
-    output limit_t      [   NumPhases-1:0]                                  ras_bound_o
+    output limit_t      [   NumPhases-1:0]                                  ras_bound_o,
+
+    // Legal phases of the next cycle right after each reload
+    output phase_mask_t [NumLoads-1:0][NumPhases-1:0] load_after_o,
+    output phase_mask_t [NumLongLoads-1:0][NumPhases-1:0] load_long_after_o,
+    output phase_mask_t [NumPhases-1:0] ras_after_o,  // tRC reload past tRAS
+    output phase_reach_t [NumPhases-1:0] rcd_reach_o  // tRC reload past tRCD
 );
 
   typedef logic [CntWidth-1:0] cnt_t;
@@ -182,18 +188,73 @@ module vd_timing_limit
     load_long_limit[LoadXsdll] = limit_q.xsdll;
   end
 
+  // The phases that a reloaded counter allows are compared here, on the
+  // table side of the register, so the evaluation only selects them.
+  typedef cnt_t [NumPhases-1:0] cnt_tab_t;
+  typedef long_t [NumPhases-1:0] long_tab_t;
+
+  cnt_tab_t  [    NumLoads-1:0] load_d;
+  long_tab_t [NumLongLoads-1:0] load_long_d;
+  limit_t    [    PhaseMax-1:0] rcd_bound_d;
+  limit_t    [   NumPhases-1:0] ras_bound_d;
+
+  always_comb begin
+    for (int q = 0; q < NumPhases; q++) begin
+      for (int n = 0; n < NumLoads; n++) begin
+        load_d[n][q] = cnt_t'(from_next(load_limit[n], phase_t'(q)));
+      end
+      for (int n = 0; n < NumLongLoads; n++) begin
+        load_long_d[n][q] = long_t'(from_next(load_long_limit[n], phase_t'(q)));
+      end
+    end
+    for (int k = 0; k < PhaseMax; k++) rcd_bound_d[k] = limit_q.rc_rcd + limit_t'(k + NumPhases);
+    for (int q = 0; q < NumPhases; q++) ras_bound_d[q] = limit_q.rc_ras + limit_t'(q + NumPhases);
+  end
+
+  function automatic phase_mask_t after_of(input cnt_t value);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= cnt_t'(q + NumPhases));
+    return mask;
+  endfunction
+
+  function automatic phase_mask_t after_long(input long_t value);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= long_t'(q + NumPhases));
+    return mask;
+  endfunction
+
+  function automatic phase_mask_t after_less(input cnt_t value,
+                                             input limit_t [NumPhases-1:0] bound);
+    phase_mask_t mask;
+    for (int q = 0; q < NumPhases; q++) mask[q] = (limit_t'(value) <= bound[q]);
+    return mask;
+  endfunction
+
+  function automatic phase_reach_t reach_less(input cnt_t value,
+                                              input limit_t [PhaseMax-1:0] bound);
+    phase_reach_t reach;
+    for (int k = 0; k < PhaseMax; k++) reach[k] = (limit_t'(value) <= bound[k]);
+    return reach;
+  endfunction
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_o      <= '0;
-      load_long_o <= '0;
+      load_o            <= '0;
+      load_long_o       <= '0;
+      load_after_o      <= '0;
+      load_long_after_o <= '0;
+      ras_after_o       <= '0;
+      rcd_reach_o       <= '0;
     end else begin
+      load_o      <= load_d;
+      load_long_o <= load_long_d;
       for (int q = 0; q < NumPhases; q++) begin
-        for (int n = 0; n < NumLoads; n++) begin
-          load_o[n][q] <= cnt_t'(from_next(load_limit[n], phase_t'(q)));
-        end
+        for (int n = 0; n < NumLoads; n++) load_after_o[n][q] <= after_of(load_d[n][q]);
         for (int n = 0; n < NumLongLoads; n++) begin
-          load_long_o[n][q] <= long_t'(from_next(load_long_limit[n], phase_t'(q)));
+          load_long_after_o[n][q] <= after_long(load_long_d[n][q]);
         end
+        ras_after_o[q] <= after_less(load_d[LoadRc][q], ras_bound_d);
+        rcd_reach_o[q] <= reach_less(load_d[LoadRc][q], rcd_bound_d);
       end
     end
   end
@@ -207,12 +268,8 @@ module vd_timing_limit
       rcd_bound_o <= '0;
       ras_bound_o <= '0;
     end else begin
-      for (int k = 0; k < PhaseMax; k++) begin
-        rcd_bound_o[k] <= limit_q.rc_rcd + limit_t'(k + NumPhases);
-      end
-      for (int q = 0; q < NumPhases; q++) begin
-        ras_bound_o[q] <= limit_q.rc_ras + limit_t'(q + NumPhases);
-      end
+      rcd_bound_o <= rcd_bound_d;
+      ras_bound_o <= ras_bound_d;
     end
   end
 

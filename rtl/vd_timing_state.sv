@@ -20,12 +20,16 @@ module vd_timing_state
     /* verilator lint_on SYNCASYNCNET */
 
     // Limits of the active set
-    input limit_t                                                       rc_rcd_i,
-    input bus_tab_t                                                     bus_tab_i,
-    input logic     [    NumLoads-1:0][NumPhases-1:0][    CntWidth-1:0] load_i,
-    input logic     [NumLongLoads-1:0][NumPhases-1:0][LongCntWidth-1:0] load_long_i,
-    input limit_t   [    PhaseMax-1:0]                                  rcd_bound_i,
-    input limit_t   [   NumPhases-1:0]                                  ras_bound_i,
+    input limit_t                                                           rc_rcd_i,
+    input bus_tab_t                                                         bus_tab_i,
+    input logic         [    NumLoads-1:0][NumPhases-1:0][    CntWidth-1:0] load_i,
+    input logic         [NumLongLoads-1:0][NumPhases-1:0][LongCntWidth-1:0] load_long_i,
+    input limit_t       [    PhaseMax-1:0]                                  rcd_bound_i,
+    input limit_t       [   NumPhases-1:0]                                  ras_bound_i,
+    input phase_mask_t  [    NumLoads-1:0][NumPhases-1:0]                   load_after_i,
+    input phase_mask_t  [NumLongLoads-1:0][NumPhases-1:0]                   load_long_after_i,
+    input phase_mask_t  [   NumPhases-1:0]                                  ras_after_i,
+    input phase_reach_t [   NumPhases-1:0]                                  rcd_reach_i,
 
     // Decision of the current cycle, for the assertions
     /* verilator lint_off UNUSEDSIGNAL */
@@ -570,35 +574,6 @@ module vd_timing_state
     return reach;
   endfunction
 
-  function automatic phase_reach_t reach_less(input cnt_t value,
-                                              input limit_t [PhaseMax-1:0] bound);
-    phase_reach_t reach;
-    for (int k = 0; k < PhaseMax; k++) reach[k] = (limit_t'(value) <= bound[k]);
-    return reach;
-  endfunction
-
-  // Legal phases of the next cycle compare each counter with a constant
-  // instead of taking the latest of the waits, which keeps the chain of
-  // comparators off the PRE/ACT path.
-  function automatic phase_mask_t after_of(input cnt_t value);
-    phase_mask_t mask;
-    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= cnt_t'(q + NumPhases));
-    return mask;
-  endfunction
-
-  function automatic phase_mask_t after_long(input long_t value);
-    phase_mask_t mask;
-    for (int q = 0; q < NumPhases; q++) mask[q] = (value <= long_t'(q + NumPhases));
-    return mask;
-  endfunction
-
-  function automatic phase_mask_t after_less(input cnt_t value,
-                                             input limit_t [NumPhases-1:0] bound);
-    phase_mask_t mask;
-    for (int q = 0; q < NumPhases; q++) mask[q] = (limit_t'(value) <= bound[q]);
-    return mask;
-  endfunction
-
 
   // Each view of a counter is worked out for both of its next values, the
   // reload selected by the command's phase and the count of the register,
@@ -624,11 +599,15 @@ module vd_timing_state
     return {1'b0, limit_t'(held)} <= top;
   endfunction
 
+  // Reloaded values arrive already compared, as tables of masks by phase
+  typedef phase_mask_t [NumPhases-1:0] mask_tab_t;
+  typedef phase_reach_t [NumPhases-1:0] reach_tab_t;
+
   function automatic phase_mask_t after_sel(input logic load, input phase_mask_t phase,
-                                            input cnt_tab_t values, input cnt_t held);
+                                            input mask_tab_t masks, input cnt_t held);
     phase_mask_t loaded;
     loaded = '0;
-    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? after_of(values[q]) : '0);
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? masks[q] : '0);
     return load ? loaded : after_held(limit_t'(held));
   endfunction
 
@@ -641,12 +620,10 @@ module vd_timing_state
   endfunction
 
   function automatic phase_mask_t after_long_sel(input logic load, input phase_mask_t phase,
-                                                 input long_tab_t values, input long_t held);
+                                                 input mask_tab_t masks, input long_t held);
     phase_mask_t loaded;
     loaded = '0;
-    for (int q = 0; q < NumPhases; q++) begin
-      loaded = loaded | (phase[q] ? after_long(values[q]) : '0);
-    end
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? masks[q] : '0);
     return load ? loaded : after_held(limit_t'(held));
   endfunction
 
@@ -661,25 +638,21 @@ module vd_timing_state
   endfunction
 
   function automatic phase_reach_t reach_less_sel(input logic load, input phase_mask_t phase,
-                                                  input cnt_tab_t values, input cnt_t held,
+                                                  input reach_tab_t reaches, input cnt_t held,
                                                   input limit_t [PhaseMax-1:0] bound);
     phase_reach_t loaded, counted;
     loaded = '0;
-    for (int q = 0; q < NumPhases; q++) begin
-      loaded = loaded | (phase[q] ? reach_less(values[q], bound) : '0);
-    end
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? reaches[q] : '0);
     for (int k = 0; k < PhaseMax; k++) counted[k] = held_within(held, bound[k]);
     return load ? loaded : counted;
   endfunction
 
   function automatic phase_mask_t after_less_sel(input logic load, input phase_mask_t phase,
-                                                 input cnt_tab_t values, input cnt_t held,
+                                                 input mask_tab_t masks, input cnt_t held,
                                                  input limit_t [NumPhases-1:0] bound);
     phase_mask_t loaded, counted;
     loaded = '0;
-    for (int q = 0; q < NumPhases; q++) begin
-      loaded = loaded | (phase[q] ? after_less(values[q], bound) : '0);
-    end
+    for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? masks[q] : '0);
     for (int k = 0; k < NumPhases; k++) counted[k] = held_within(held, bound[k]);
     return load ? loaded : counted;
   endfunction
@@ -707,14 +680,14 @@ module vd_timing_state
         wr_bank = wr_here && cas_dec_q.bank[b];
 
         rank_o[r].bank_cas[b] =
-            reach_less_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b], rcd_bound_i);
+            reach_less_sel(act_bank, pa_phase, rcd_reach_i, rc_q[r][b], rcd_bound_i);
         rank_o[r].bank_cas_m[b] = rank_o[r].bank_cas[b][NumPhases-1:0];
         rank_o[r].bank_pre_m[b] =
-            after_less_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b], ras_bound_i) &
-            after_sel(rd_bank, cas_phase, load_i[LoadRtp], rtp_q[r][b]) &
-            after_sel(wr_bank, cas_phase, load_i[LoadWrPre], wr_q[r][b]);
-        rank_o[r].bank_act_m[b] = after_sel(act_bank, pa_phase, load_i[LoadRc], rc_q[r][b]) &
-            after_sel(pre_bank, pa_phase, load_i[LoadRp], rp_q[r][b]);
+            after_less_sel(act_bank, pa_phase, ras_after_i, rc_q[r][b], ras_bound_i) &
+            after_sel(rd_bank, cas_phase, load_after_i[LoadRtp], rtp_q[r][b]) &
+            after_sel(wr_bank, cas_phase, load_after_i[LoadWrPre], wr_q[r][b]);
+        rank_o[r].bank_act_m[b] = after_sel(act_bank, pa_phase, load_after_i[LoadRc], rc_q[r][b]) &
+            after_sel(pre_bank, pa_phase, load_after_i[LoadRp], rp_q[r][b]);
       end
 
       for (int g = 0; g < NumBankGroups; g++) begin
@@ -727,11 +700,14 @@ module vd_timing_state
             reach_sel(wr_group, cas_phase, load_i[LoadWtrL], wr_rd_l_q[r][g]);
         rank_o[r].group_wr[g] = reach_sel(rd_group, cas_phase, load_i[LoadRtwL], rd_wr_l_q[r][g]) &
             reach_sel(wr_group, cas_phase, load_i[LoadCcdL], wr_wr_l_q[r][g]);
-        rank_o[r].group_act_m[g] = after_sel(act_group, pa_phase, load_i[LoadRrdL], rrd_l_q[r][g]);
-        rank_o[r].group_rd_m[g] = after_sel(rd_group, cas_phase, load_i[LoadCcdL], rd_rd_l_q[r][g])
-            & after_sel(wr_group, cas_phase, load_i[LoadWtrL], wr_rd_l_q[r][g]);
-        rank_o[r].group_wr_m[g] = after_sel(rd_group, cas_phase, load_i[LoadRtwL], rd_wr_l_q[r][g])
-            & after_sel(wr_group, cas_phase, load_i[LoadCcdL], wr_wr_l_q[r][g]);
+        rank_o[r].group_act_m[g] =
+            after_sel(act_group, pa_phase, load_after_i[LoadRrdL], rrd_l_q[r][g]);
+        rank_o[r].group_rd_m[g] =
+            after_sel(rd_group, cas_phase, load_after_i[LoadCcdL], rd_rd_l_q[r][g]) &
+            after_sel(wr_group, cas_phase, load_after_i[LoadWtrL], wr_rd_l_q[r][g]);
+        rank_o[r].group_wr_m[g] =
+            after_sel(rd_group, cas_phase, load_after_i[LoadRtwL], rd_wr_l_q[r][g]) &
+            after_sel(wr_group, cas_phase, load_after_i[LoadCcdL], wr_wr_l_q[r][g]);
       end
 
       // Refresh, power-down exit, ZQ and self-refresh exit
@@ -748,43 +724,45 @@ module vd_timing_state
       rank_o[r].rd = base & xsdll & mod & rd_rd_s & wr_rd_s;
       rank_o[r].wr = base & xs & mod & rd_wr_s & wr_wr_s;
 
-      base_m = after_long_sel(pa_dec_q.refresh[r], pa_phase, load_long_i[LoadRfc], rfc_q[r]) &
-          after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadXp], xp_q[r]) &
-          after_sel(pa_dec_q.zq[r], pa_phase, load_i[LoadZqcs], zqcs_q[r]);
-      xsdll_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXsdll], xsdll_q[r]);
-      xs_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_i[LoadXs], xs_q[r]);
-      mod_m = after_sel(pa_dec_q.mrs[r], pa_phase, load_i[LoadMod], mod_q[r]);
-      rd_rd_s_m = after_sel(rd_here, cas_phase, load_i[LoadCcdS], rd_rd_s_q[r]);
-      rd_wr_s_m = after_sel(rd_here, cas_phase, load_i[LoadRtwS], rd_wr_s_q[r]);
-      wr_rd_s_m = after_sel(wr_here, cas_phase, load_i[LoadWtrS], wr_rd_s_q[r]);
-      wr_wr_s_m = after_sel(wr_here, cas_phase, load_i[LoadCcdS], wr_wr_s_q[r]);
-      rp_any_m = after_sel(pre_any, pa_phase, load_i[LoadRp], rp_any_q[r]);
+      base_m = after_long_sel(pa_dec_q.refresh[r], pa_phase, load_long_after_i[LoadRfc], rfc_q[r]) &
+          after_sel(pa_dec_q.pdx[r], pa_phase, load_after_i[LoadXp], xp_q[r]) &
+          after_sel(pa_dec_q.zq[r], pa_phase, load_after_i[LoadZqcs], zqcs_q[r]);
+      xsdll_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_after_i[LoadXsdll], xsdll_q[r]);
+      xs_m = after_long_sel(pa_dec_q.srx[r], pa_phase, load_long_after_i[LoadXs], xs_q[r]);
+      mod_m = after_sel(pa_dec_q.mrs[r], pa_phase, load_after_i[LoadMod], mod_q[r]);
+      rd_rd_s_m = after_sel(rd_here, cas_phase, load_after_i[LoadCcdS], rd_rd_s_q[r]);
+      rd_wr_s_m = after_sel(rd_here, cas_phase, load_after_i[LoadRtwS], rd_wr_s_q[r]);
+      wr_rd_s_m = after_sel(wr_here, cas_phase, load_after_i[LoadWtrS], wr_rd_s_q[r]);
+      wr_wr_s_m = after_sel(wr_here, cas_phase, load_after_i[LoadCcdS], wr_wr_s_q[r]);
+      rp_any_m = after_sel(pre_any, pa_phase, load_after_i[LoadRp], rp_any_q[r]);
       common_m = base_m & xs_m & mod_m;
 
       rank_o[r].rd_m = base_m & xsdll_m & mod_m & rd_rd_s_m & wr_rd_s_m;
       rank_o[r].wr_m = common_m & rd_wr_s_m & wr_wr_s_m;
-      rank_o[r].act_m = common_m & after_sel(act_here, pa_phase, load_i[LoadRrdS], rrd_s_q[r]);
+      rank_o[r].act_m = common_m &
+          after_sel(act_here, pa_phase, load_after_i[LoadRrdS], rrd_s_q[r]);
       rank_o[r].pre_m = common_m;
       // The newest three ACTs shift down one place on an ACT
       rank_o[r].faw_m = act_here ? after_held(limit_t'(faw_q[r][2])) :
           after_held(limit_t'(faw_q[r][3]));
       rank_o[r].faw2_m = act_here ? after_held(limit_t'(faw_q[r][1])) :
           after_held(limit_t'(faw_q[r][2]));
-      rank_o[r].prea_m = common_m & after_sel(act_here, pa_phase, load_i[LoadRas], ras_any_q[r]) &
-          after_sel(rd_here, cas_phase, load_i[LoadRtp], rtp_any_q[r]) &
-          after_sel(wr_here, cas_phase, load_i[LoadWrPre], wr_any_q[r]);
+      rank_o[r].prea_m = common_m &
+          after_sel(act_here, pa_phase, load_after_i[LoadRas], ras_any_q[r]) &
+          after_sel(rd_here, cas_phase, load_after_i[LoadRtp], rtp_any_q[r]) &
+          after_sel(wr_here, cas_phase, load_after_i[LoadWrPre], wr_any_q[r]);
       rank_o[r].idle_m = common_m & rp_any_m;
       rank_o[r].mrs_m = base_m & xs_m & rp_any_m &
-          after_sel(pa_dec_q.mrs[r], pa_phase, load_i[LoadMrd], mrd_q[r]);
+          after_sel(pa_dec_q.mrs[r], pa_phase, load_after_i[LoadMrd], mrd_q[r]);
       // A PDE may fall inside tRFC. The power unit keeps it two cycles after
       // the REF, which covers tREFPDEN, and every other command still waits.
-      rank_o[r].pde_m = after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadXp], xp_q[r]) &
-          after_sel(pa_dec_q.zq[r], pa_phase, load_i[LoadZqcs], zqcs_q[r]) & xs_m & mod_m &
-          after_sel(rd_here, cas_phase, load_i[LoadRdpden], rdpden_q[r]) &
-          after_sel(wr_here, cas_phase, load_i[LoadWrpden], wrpden_q[r]) &
-          after_sel(pa_dec_q.pdx[r], pa_phase, load_i[LoadCke], cke_hi_q[r]);
-      rank_o[r].pdx_m = after_sel(pa_dec_q.pde[r], pa_phase, load_i[LoadCke], cke_lo_q[r]);
-      rank_o[r].srx_m = after_sel(pa_dec_q.sre[r], pa_phase, load_i[LoadCkesr], ckesr_q[r]);
+      rank_o[r].pde_m = after_sel(pa_dec_q.pdx[r], pa_phase, load_after_i[LoadXp], xp_q[r]) &
+          after_sel(pa_dec_q.zq[r], pa_phase, load_after_i[LoadZqcs], zqcs_q[r]) & xs_m & mod_m &
+          after_sel(rd_here, cas_phase, load_after_i[LoadRdpden], rdpden_q[r]) &
+          after_sel(wr_here, cas_phase, load_after_i[LoadWrpden], wrpden_q[r]) &
+          after_sel(pa_dec_q.pdx[r], pa_phase, load_after_i[LoadCke], cke_hi_q[r]);
+      rank_o[r].pdx_m = after_sel(pa_dec_q.pde[r], pa_phase, load_after_i[LoadCke], cke_lo_q[r]);
+      rank_o[r].srx_m = after_sel(pa_dec_q.sre[r], pa_phase, load_after_i[LoadCkesr], ckesr_q[r]);
       rank_o[r].open = open_now[r];
       rank_o[r].closed = (open_now[r] == '0);
       rank_o[r].power = power_now[r];
@@ -805,9 +783,9 @@ module vd_timing_state
       write = cas_dec_q.write;
 
       own_o[p].act_bg = own_act_bg_now[p];
-      own_o[p].act_same_m = after_sel(act, pa_phase, load_i[LoadRrdL], own_rrd_l_q[p]);
-      own_o[p].act_other_m = after_sel(act, pa_phase, load_i[LoadRrdS], own_rrd_s_q[p]);
-      own_o[p].faw_m = after_sel(act, pa_phase, load_i[LoadFaw], own_faw_q[p]);
+      own_o[p].act_same_m = after_sel(act, pa_phase, load_after_i[LoadRrdL], own_rrd_l_q[p]);
+      own_o[p].act_other_m = after_sel(act, pa_phase, load_after_i[LoadRrdS], own_rrd_s_q[p]);
+      own_o[p].faw_m = after_sel(act, pa_phase, load_after_i[LoadFaw], own_faw_q[p]);
       own_o[p].cas_bg = own_cas_bg_now[p];
       own_o[p].rd_same = write ? reach_sel(cas, cas_phase, load_i[LoadWtrL], own_rd_same_q[p]) :
           reach_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_same_q[p]);
@@ -815,12 +793,14 @@ module vd_timing_state
           reach_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_other_q[p]);
       own_o[p].wr = write ? reach_sel(cas, cas_phase, load_i[LoadOwnWrWr], own_wr_q[p]) :
           reach_sel(cas, cas_phase, load_i[LoadOwnRdWr], own_wr_q[p]);
-      own_o[p].rd_same_m = write ? after_sel(cas, cas_phase, load_i[LoadWtrL], own_rd_same_q[p]) :
-          after_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_same_q[p]);
-      own_o[p].rd_other_m = write ? after_sel(cas, cas_phase, load_i[LoadWtrS], own_rd_other_q[p]) :
-          after_sel(cas, cas_phase, load_i[LoadOwnRdRd], own_rd_other_q[p]);
-      own_o[p].wr_m = write ? after_sel(cas, cas_phase, load_i[LoadOwnWrWr], own_wr_q[p]) :
-          after_sel(cas, cas_phase, load_i[LoadOwnRdWr], own_wr_q[p]);
+      own_o[p].rd_same_m = write ?
+          after_sel(cas, cas_phase, load_after_i[LoadWtrL], own_rd_same_q[p]) :
+          after_sel(cas, cas_phase, load_after_i[LoadOwnRdRd], own_rd_same_q[p]);
+      own_o[p].rd_other_m = write ?
+          after_sel(cas, cas_phase, load_after_i[LoadWtrS], own_rd_other_q[p]) :
+          after_sel(cas, cas_phase, load_after_i[LoadOwnRdRd], own_rd_other_q[p]);
+      own_o[p].wr_m = write ? after_sel(cas, cas_phase, load_after_i[LoadOwnWrWr], own_wr_q[p]) :
+          after_sel(cas, cas_phase, load_after_i[LoadOwnRdWr], own_wr_q[p]);
     end
   end
 
