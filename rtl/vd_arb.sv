@@ -585,16 +585,22 @@ module vd_arb
 
   rank_idx_t turn_q, turn_d, turn_rank;
   logic kept_q, kept_d;
-  logic cas_go, cas_keep;
-  rank_idx_t cas_rank;
+  logic cas_go, cas_keep, served_turn;
+  logic [Ranks-1:0] keep_for;
+
+  // A rank keeps the turn when its second CAS is live and is not a read
+  // behind a write
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      keep_for[r] = cas_next_live[r] && !((cas_pick_slot[r].cmd == CmdWr) && !cas_next_wr[r]);
+    end
+  end
 
   // The outcome is worked out for each rank that may be in turn, side by side
   // with the search for the rank in turn, which then only selects one.
   always_comb begin
-    logic      [Ranks-1:0] go_for;
-    rank_idx_t             rank_for [Ranks];
-    logic      [Ranks-1:0] grant_for[Ranks];
-    logic      [Ranks-1:0] turn_sel;
+    logic [Ranks-1:0] grant_for[Ranks];
+    logic [Ranks-1:0] turn_sel;
 
     turn_rank = first_from(cas_has, turn_q);
     turn_sel  = first_onehot(cas_has, turn_q);
@@ -602,46 +608,36 @@ module vd_arb
     for (int t = 0; t < Ranks; t++) begin
       logic [Ranks-1:0] others;
       others       = cas_has & ~(Ranks'(1) << t);
-      go_for[t]    = 1'b0;
-      rank_for[t]  = rank_idx_t'(t);
       grant_for[t] = '0;
       if (cas_has == '0) begin
-        go_for[t] = 1'b0;
+        grant_for[t] = '0;
       end else if (cas_follow[t]) begin
-        go_for[t]    = cas_iss[t];
         grant_for[t] = cas_iss[t] ? (Ranks'(1) << t) : '0;
       end else if ((others & cas_follow & cas_iss) != '0) begin
-        go_for[t]    = 1'b1;
-        rank_for[t]  = first_from(others & cas_follow & cas_iss, rank_idx_t'(t));
         grant_for[t] = first_onehot(others & cas_follow & cas_iss, rank_idx_t'(t));
       end else if ((others & cas_follow) != '0) begin
         // A rank that can follow waits for its phase in a later cycle
-        go_for[t] = 1'b0;
+        grant_for[t] = '0;
       end else if (cas_iss[t]) begin
-        go_for[t]    = 1'b1;
         grant_for[t] = Ranks'(1) << t;
       end else if ((others & cas_iss) != '0) begin
-        go_for[t]    = 1'b1;
-        rank_for[t]  = first_from(others & cas_iss, rank_idx_t'(t));
         grant_for[t] = first_onehot(others & cas_iss, rank_idx_t'(t));
       end
     end
 
-    cas_go    = go_for[turn_rank];
-    cas_rank  = rank_for[turn_rank];
-
     // One-hot grant, selected by the one-hot turn
     cas_grant = '0;
     for (int t = 0; t < Ranks; t++) cas_grant = cas_grant | (turn_sel[t] ? grant_for[t] : '0);
+    cas_go      = (cas_grant != '0);
+    served_turn = ((cas_grant & turn_sel) != '0);
 
-    cas_phase = '0;
+    cas_phase   = '0;
     for (int r = 0; r < Ranks; r++) cas_phase = cas_phase | (cas_grant[r] ? cas_first[r] : '0);
-    cas_keep  = cas_next_live[cas_rank] && !(kept_q && turn_rank == turn_q) &&
-                !((cas_pick_slot[cas_rank].cmd == CmdWr) && !cas_next_wr[cas_rank]);
+    cas_keep = ((cas_grant & keep_for) != '0) && !(kept_q && turn_rank == turn_q);
 
-    turn_d = turn_q;
-    kept_d = kept_q;
-    if (cas_go && cas_rank == turn_rank) begin
+    turn_d   = turn_q;
+    kept_d   = kept_q;
+    if (served_turn) begin
       turn_d = cas_keep ? turn_rank : turn_rank + rank_idx_t'(1);
       kept_d = cas_keep;
     end else if (cas_go && turn_rank != turn_q) begin
