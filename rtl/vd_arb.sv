@@ -136,6 +136,7 @@ module vd_arb
     logic [Ranks-1:0]      act_here;
     logic [Ranks-1:0]      rank_touch;  // maintenance command of the rank
     logic [Ranks-1:0]      bank_touch;  // PRE or ACT of the rank
+    logic [Ranks-1:0]      prea_here;
     phase_num_t [1:0][1:0] cas_cas;     // same bg, write
     phase_mask_t           pa_phase;    // one-hot
     phase_num_t            cas_pre;
@@ -154,6 +155,7 @@ module vd_arb
       prev_sel_d.act_here[r]   = pa_grant[r] && (pa_offer[r].cmd == CmdAct);
       prev_sel_d.rank_touch[r] = pa_grant[r] && (pa_offer[r].src == SrcMaint);
       prev_sel_d.bank_touch[r] = pa_grant[r] && is_pa(pa_offer[r].cmd);
+      prev_sel_d.prea_here[r]  = pa_grant[r] && (pa_offer[r].cmd == CmdPrea);
       write                    = write || (cas_grant[r] && (cas_offer[r].cmd == CmdWr));
     end
     for (int q = 0; q < NumPhases; q++) begin
@@ -221,6 +223,23 @@ module vd_arb
   end
 
   // ===========================================================================
+  // Hard heads
+  // ===========================================================================
+  // The heads come straight from their registers in vd_hcmd, which has not
+  // yet applied the previous decision. A head whose own command was decided
+  // then is skipped, so only a PREA of its rank is left to apply here, after
+  // which the head is an ACT. The decode then starts from a register of this
+  // unit instead of from the issue copy of vd_hcmd.
+  cand_t [Requestors-1:0] hard_head;
+
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) begin
+      hard_head[p] = hard_i[p];
+      if (prev_sel_q.prea_here[rank_idx_t'(hard_i[p].rank)]) hard_head[p].cmd = CmdAct;
+    end
+  end
+
+  // ===========================================================================
   // Timing state and candidate evaluation
   // ===========================================================================
   eval_t      [Requestors-1:0]      hard_eval;
@@ -247,7 +266,7 @@ module vd_arb
     .rst_ni         (rst_ni),
     .timing_i       (cfg_i.timing),
     .rank_of_i      (rank_of),
-    .hard_i         (hard_i),
+    .hard_i         (hard_head),
     .soft_cas_i     (soft_cas_i),
     .soft_pa_i      (soft_pa_i),
     .maint_i        (maint_i),
@@ -282,7 +301,7 @@ module vd_arb
     .clk_i     (clk_i),
     .rst_ni    (rst_ni),
     .cfg_i     (cfg_i),
-    .hard_i    (hard_i),
+    .hard_i    (hard_head),
     .eval_i    (hard_eval),
     .skip_i    (skip),
     .cas_pick_o(cas_pick),
@@ -330,7 +349,7 @@ module vd_arb
 
   always_comb begin
     for (int p = 0; p < Requestors; p++) begin
-      hard_ready[p] = cas_ready[rank_idx_t'(rank_of[p])][hard_i[p].cmd==CmdWr];
+      hard_ready[p] = cas_ready[rank_idx_t'(rank_of[p])][hard_head[p].cmd==CmdWr];
     end
   end
 
@@ -340,8 +359,8 @@ module vd_arb
 
       for (int k = 0; k < 2; k++) begin
         if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
-          cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_i, hard_eval);
-          pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_i, hard_eval);
+          cas_slot_d[r][k] = pick_hard(cas_pick[r][k], hard_head, hard_eval);
+          pa_slot_d[r][k]  = pick_hard(pa_pick[r][k], hard_head, hard_eval);
         end else begin
           cas_slot_d[r][k]       = '0;
           cas_slot_d[r][k].valid = soft_cas_i[r][k].valid && is_cas(soft_cas_i[r][k].cmd);
@@ -887,11 +906,12 @@ module vd_arb
     cas_rank_ok = (cas_issue.src != SrcHard) || (cfg_i.port[cas_id].rank == cas_issue.rank);
     // A hard head holds until it issues, so the slot still matches it
     cas_head_held  = (cas_issue.src != SrcHard) ||
-                     (hard_i[cas_id].valid && (hard_i[cas_id].cmd == cas_issue.cmd) &&
-                      (hard_i[cas_id].bg == cas_issue.bg) && (hard_i[cas_id].ba == cas_issue.ba));
+                     (hard_head[cas_id].valid && (hard_head[cas_id].cmd == cas_issue.cmd) &&
+                      (hard_head[cas_id].bg == cas_issue.bg) &&
+                      (hard_head[cas_id].ba == cas_issue.ba));
     pa_head_held   = (pa_issue.src != SrcHard) ||
-                     (hard_i[pa_id].valid && (hard_i[pa_id].cmd == pa_issue.cmd) &&
-                      (hard_i[pa_id].bg == pa_issue.bg) && (hard_i[pa_id].ba == pa_issue.ba));
+                     (hard_head[pa_id].valid && (hard_head[pa_id].cmd == pa_issue.cmd) &&
+                      (hard_head[pa_id].bg == pa_issue.bg) && (hard_head[pa_id].ba == pa_issue.ba));
     // Two decisions in a row never issue the same hard command twice
     cas_again      = prev_cas_q.valid && (cas_issue.src == SrcHard) &&
                      (prev_cas_q.src == SrcHard) && (cas_id == prev_cas_q.id);

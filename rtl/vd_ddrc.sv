@@ -185,23 +185,28 @@ module vd_ddrc
   // ===========================================================================
   // Hard front end
   // ===========================================================================
+  // The heads as the requestors see them are read only by the cover bind
+  /* verilator lint_off UNUSEDSIGNAL */
   cand_t     [NumPorts-1:0] hard_head;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cand_t     [NumPorts-1:0] hard_head_early;
   rmw_done_t                rmw_done;
   logic      [NumPorts-1:0] hard_busy;
 
   vd_hcmd u_hcmd (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_core_n),
-    .cfg_i      (cfg),
-    .req_i      (dram_req),
-    .req_valid_i(hard_req_valid),
-    .req_ready_o(hard_req_ready),
-    .head_o     (hard_head),
-    .issued_i   (issued[CopyHcmd]),
-    .rmw_done_i (rmw_done),
-    .lat_o      (lat_event),
-    .start_o    (trace_hard_start_o),
-    .busy_o     (hard_busy)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_core_n),
+    .cfg_i       (cfg),
+    .req_i       (dram_req),
+    .req_valid_i (hard_req_valid),
+    .req_ready_o (hard_req_ready),
+    .head_o      (hard_head),
+    .head_early_o(hard_head_early),
+    .issued_i    (issued[CopyHcmd]),
+    .rmw_done_i  (rmw_done),
+    .lat_o       (lat_event),
+    .start_o     (trace_hard_start_o),
+    .busy_o      (hard_busy)
   );
 
   // ===========================================================================
@@ -429,7 +434,7 @@ module vd_ddrc
     .clk_i      (clk_i),
     .rst_ni     (rst_core_n),
     .cfg_i      (cfg),
-    .hard_i     (hard_head),
+    .hard_i     (hard_head_early),
     .soft_cas_i (soft_cas),
     .soft_pa_i  (soft_pa),
     .maint_i    (pwr_maint),

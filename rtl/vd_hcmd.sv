@@ -19,8 +19,10 @@ module vd_hcmd
     input  logic      [NumPorts-1:0] req_valid_i,
     output logic      [NumPorts-1:0] req_ready_o,
 
-    // Heads to the arbiter, its issue register and the RMW events
+    // Heads with the issue register applied, the same before it for the
+    // arbiter, the issue register and the RMW events
     output cand_t     [NumPorts-1:0] head_o,
+    output cand_t     [NumPorts-1:0] head_early_o,
     input  issued_t                  issued_i,
     input  rmw_done_t                rmw_done_i,
 
@@ -116,6 +118,7 @@ module vd_hcmd
       .lookup_open_i(lookup_open),
       .lookup_row_i (lookup_row),
       .head_o       (head_o[p]),
+      .head_early_o (head_early_o[p]),
       .issued_i     (issued_i),
       .rmw_done_i   (rmw_done_i),
       .done_o       (done[p]),

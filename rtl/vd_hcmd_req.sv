@@ -23,6 +23,7 @@ module vd_hcmd_req
 
     // Head command and the issue register
     output cand_t     head_o,
+    output cand_t     head_early_o,
     // The acknowledge, the CAS row and the PRE/ACT column and tag play no part here
     /* verilator lint_off UNUSEDSIGNAL */
     input  issued_t   issued_i,
@@ -249,6 +250,10 @@ module vd_hcmd_req
     next_valid_d = head_d.valid && (bank_d != BankHit);
     next_cmd_d   = (bank_d == BankMiss) ? CmdAct : step_write_d ? CmdWr : CmdRd;
   end
+
+  // The arbiter takes the register alone and applies the issue register
+  // itself, which keeps the decode of the issue copy off its evaluation
+  assign head_early_o = head_q;
 
   always_comb begin
     head_o = head_q;
