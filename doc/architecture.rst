@@ -127,6 +127,12 @@ new head is still presented in the cycle after the decision, at the cost of
 one select per requestor. vd_arb passes over a requestor for one cycle after
 it issued, because its level 3 slots may still hold the old command, so the
 requestor's next command can be decided three cycles after the previous one.
+Because of that pass, vd_arb reads the head registers themselves rather than
+the presented heads. Of the issue register it applies only a PREA of the
+head's rank, which turns the head into an ACT, from a register of its own.
+The decode of the front end's issue copy is then not in front of the
+candidate evaluation, and every decision is the same as with the presented
+heads.
 A new request or a stored RMW line can have its command decided two cycles
 later. The request ends at the last data beat of its last CAS. In the cycle
 after that decision the latency is computed as the elapsed count plus
@@ -203,7 +209,8 @@ the fields they count.
 Each candidate source applies the command in its copy to what it offers as
 if the command were already in its state. vd_hcmd presents the command after
 the head of a requestor whose command is in the register, and its row lookup
-applies a PRE or PREA in the register. vd_soft and the scrubber drop an
+applies a PRE or PREA in the register. The arbiter itself reads the hard
+heads before that step (section 3). vd_soft and the scrubber drop an
 entry whose CAS is in the register and apply its PRE, ACT or PREA to their
 bank state. The timing of what each source offers is therefore unchanged,
 and the two-cycle drop rule above is the net under a candidate that was
