@@ -68,6 +68,8 @@ module vd_timing
   phase_mask_t  [NumLongLoads-1:0][NumPhases-1:0]                   load_long_after;
   phase_mask_t  [   NumPhases-1:0]                                  ras_after;
   phase_reach_t [   NumPhases-1:0]                                  rcd_reach;
+  logic         [    PhaseMax-1:0][   CntWidth:0]                   rcd_within;
+  logic         [   NumPhases-1:0][   CntWidth:0]                   ras_within;
   rank_view_t   [       Ranks-1:0]                                  rank;
   own_view_t    [  Requestors-1:0]                                  own;
 
@@ -88,7 +90,9 @@ module vd_timing
     .load_after_o     (load_after),
     .load_long_after_o(load_long_after),
     .ras_after_o      (ras_after),
-    .rcd_reach_o      (rcd_reach)
+    .rcd_reach_o      (rcd_reach),
+    .rcd_within_o     (rcd_within),
+    .ras_within_o     (ras_within)
   );
 
   vd_timing_state #(
@@ -109,6 +113,8 @@ module vd_timing
     .load_long_after_i(load_long_after),
     .ras_after_i      (ras_after),
     .rcd_reach_i      (rcd_reach),
+    .rcd_within_i     (rcd_within),
+    .ras_within_i     (ras_within),
     .cas_issue_i      (cas_issue_i),
     .pa_issue_i       (pa_issue_i),
     .cas_offer_i      (cas_offer_i),

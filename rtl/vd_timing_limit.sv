@@ -33,7 +33,11 @@ module vd_timing_limit
     output phase_mask_t [NumLoads-1:0][NumPhases-1:0] load_after_o,
     output phase_mask_t [NumLongLoads-1:0][NumPhases-1:0] load_long_after_o,
     output phase_mask_t [NumPhases-1:0] ras_after_o,  // tRC reload past tRAS
-    output phase_reach_t [NumPhases-1:0] rcd_reach_o  // tRC reload past tRCD
+    output phase_reach_t [NumPhases-1:0] rcd_reach_o,  // tRC reload past tRCD
+
+    // The bounds plus NumPhases, capped just above the counter range
+    output logic [ PhaseMax-1:0][CntWidth:0] rcd_within_o,
+    output logic [NumPhases-1:0][CntWidth:0] ras_within_o
 );
 
   typedef logic [CntWidth-1:0] cnt_t;
@@ -270,6 +274,26 @@ module vd_timing_limit
     end else begin
       rcd_bound_o <= rcd_bound_d;
       ras_bound_o <= ras_bound_d;
+    end
+  end
+
+  // A held counter is compared with its bound from the next cycle on. The sum
+  // is formed here and capped, so the compare is only as wide as the counter.
+  typedef logic [CntWidth:0] within_t;
+
+  function automatic within_t within_of(input limit_t bound);
+    logic [LimitWidth:0] top;
+    top = {1'b0, bound} + (LimitWidth + 1)'(NumPhases);
+    return (top > (LimitWidth + 1)'(1 << CntWidth)) ? within_t'(1 << CntWidth) : within_t'(top);
+  endfunction
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rcd_within_o <= '0;
+      ras_within_o <= '0;
+    end else begin
+      for (int k = 0; k < PhaseMax; k++) rcd_within_o[k] <= within_of(rcd_bound_d[k]);
+      for (int q = 0; q < NumPhases; q++) ras_within_o[q] <= within_of(ras_bound_d[q]);
     end
   end
 

@@ -30,6 +30,8 @@ module vd_timing_state
     input phase_mask_t  [NumLongLoads-1:0][NumPhases-1:0]                   load_long_after_i,
     input phase_mask_t  [   NumPhases-1:0]                                  ras_after_i,
     input phase_reach_t [   NumPhases-1:0]                                  rcd_reach_i,
+    input logic         [    PhaseMax-1:0][   CntWidth:0]                   rcd_within_i,
+    input logic         [   NumPhases-1:0][   CntWidth:0]                   ras_within_i,
 
     // Decision of the current cycle, for the assertions
     /* verilator lint_off UNUSEDSIGNAL */
@@ -592,11 +594,11 @@ module vd_timing_state
     return reach;
   endfunction
 
-  // The count of held is within bound, one bit wider so the sum cannot wrap
-  function automatic logic held_within(input cnt_t held, input limit_t bound);
-    logic [LimitWidth:0] top;
-    top = {1'b0, bound} + (LimitWidth + 1)'(NumPhases);
-    return {1'b0, limit_t'(held)} <= top;
+  // The count of held is within its bound, given as the bound plus NumPhases
+  typedef logic [CntWidth:0] within_t;
+
+  function automatic logic held_within(input cnt_t held, input within_t top);
+    return {1'b0, held} <= top;
   endfunction
 
   // Reloaded values arrive already compared, as tables of masks by phase
@@ -639,7 +641,7 @@ module vd_timing_state
 
   function automatic phase_reach_t reach_less_sel(input logic load, input phase_mask_t phase,
                                                   input reach_tab_t reaches, input cnt_t held,
-                                                  input limit_t [PhaseMax-1:0] bound);
+                                                  input within_t [PhaseMax-1:0] bound);
     phase_reach_t loaded, counted;
     loaded = '0;
     for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? reaches[q] : '0);
@@ -649,7 +651,7 @@ module vd_timing_state
 
   function automatic phase_mask_t after_less_sel(input logic load, input phase_mask_t phase,
                                                  input mask_tab_t masks, input cnt_t held,
-                                                 input limit_t [NumPhases-1:0] bound);
+                                                 input within_t [NumPhases-1:0] bound);
     phase_mask_t loaded, counted;
     loaded = '0;
     for (int q = 0; q < NumPhases; q++) loaded = loaded | (phase[q] ? masks[q] : '0);
@@ -680,10 +682,10 @@ module vd_timing_state
         wr_bank = wr_here && cas_dec_q.bank[b];
 
         rank_o[r].bank_cas[b] =
-            reach_less_sel(act_bank, pa_phase, rcd_reach_i, rc_q[r][b], rcd_bound_i);
+            reach_less_sel(act_bank, pa_phase, rcd_reach_i, rc_q[r][b], rcd_within_i);
         rank_o[r].bank_cas_m[b] = rank_o[r].bank_cas[b][NumPhases-1:0];
         rank_o[r].bank_pre_m[b] =
-            after_less_sel(act_bank, pa_phase, ras_after_i, rc_q[r][b], ras_bound_i) &
+            after_less_sel(act_bank, pa_phase, ras_after_i, rc_q[r][b], ras_within_i) &
             after_sel(rd_bank, cas_phase, load_after_i[LoadRtp], rtp_q[r][b]) &
             after_sel(wr_bank, cas_phase, load_after_i[LoadWrPre], wr_q[r][b]);
         rank_o[r].bank_act_m[b] = after_sel(act_bank, pa_phase, load_after_i[LoadRc], rc_q[r][b]) &
@@ -827,7 +829,29 @@ module vd_timing_state
                         (own_faw_now[req_idx_t'(pa_issue_i.id)] <= cnt_t'(pa_issue_i.phase));
   end
 
+  // The capped compare of every tRC counter agrees with its full bound
+  logic within_ok;
+
+  always_comb begin
+    within_ok = 1'b1;
+    for (int r = 0; r < Ranks; r++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        for (int k = 0; k < PhaseMax; k++) begin
+          within_ok = within_ok && (held_within(rc_q[r][b], rcd_within_i[k]) ==
+                                    ({1'b0, limit_t'(rc_q[r][b])} <=
+                                     {1'b0, rcd_bound_i[k]} + (LimitWidth + 1)'(NumPhases)));
+        end
+        for (int q = 0; q < NumPhases; q++) begin
+          within_ok = within_ok && (held_within(rc_q[r][b], ras_within_i[q]) ==
+                                    ({1'b0, limit_t'(rc_q[r][b])} <=
+                                     {1'b0, ras_bound_i[q]} + (LimitWidth + 1)'(NumPhases)));
+        end
+      end
+    end
+  end
+
   `VD_ASSERT(a_cas_after_rcd, !cas_issue_i.valid || cas_after_rcd, clk_i, rst_ni)
+  `VD_ASSERT(a_within_bound, within_ok, clk_i, rst_ni)
   `VD_ASSERT(a_act_after_rp, !issue_act || act_after_rp, clk_i, rst_ni)
   `VD_ASSERT(a_act_after_own_faw, !issue_act || act_after_own_faw, clk_i, rst_ni)
 `endif
