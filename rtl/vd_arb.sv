@@ -441,12 +441,12 @@ module vd_arb
 
   logic [Ranks-1:0] cas_has, cas_iss, cas_follow, cas_alt, cas_next_wr, cas_next_live;
   logic        [Ranks-1:0] prev_alt_q;  // slot of each rank that its previous CAS came from
-  phase_mask_t             cas_mask                                                         [Ranks];
+  phase_mask_t [Ranks-1:0] cas_mask;
   slot_t                   cas_pick_slot                                                    [Ranks];
 
   logic [Ranks-1:0] pa_has, pa_maint, pa_alt, pa_held;
-  phase_mask_t pa_mask     [Ranks];
-  slot_t       pa_pick_slot[Ranks];
+  phase_mask_t [Ranks-1:0] pa_mask;
+  slot_t                   pa_pick_slot[Ranks];
 
   assign prev_cas_here = prev_sel_q.cas_here;
   assign prev_pa_here  = prev_sel_q.pa_here;
@@ -552,59 +552,8 @@ module vd_arb
   end
 
   // ===========================================================================
-  // Level 2 and level 1: CAS
+  // Level 2 and level 1
   // ===========================================================================
-  // The rank in turn is served when its data can follow the last burst
-  // within tRTR. Otherwise the next rank in order that can follow is served
-  // and the turn stays. When no rank can follow, the rank in turn is served
-  // if it can issue, else the next rank in order that can.
-  //
-  // After its own service the rank in turn keeps the turn for one more CAS
-  // when its second queued CAS is not a read behind a write. Each rank's
-  // write-to-read wait then starts at the end of its turn, and the other
-  // ranks' turns fill it.
-  function automatic rank_idx_t first_from(input logic [Ranks-1:0] vec, input rank_idx_t start);
-    rank_idx_t index;
-    logic      found;
-    index = start;
-    found = 1'b0;
-    for (int i = 0; i < Ranks; i++) begin
-      rank_idx_t r;
-      r = start + rank_idx_t'(i);
-      if (vec[r] && !found) begin
-        index = r;
-        found = 1'b1;
-      end
-    end
-    return index;
-  endfunction
-
-  function automatic logic [Ranks-1:0] first_onehot(input logic [Ranks-1:0] vec,
-                                                    input rank_idx_t start);
-    logic [Ranks-1:0] onehot;
-    logic             found;
-    onehot = '0;
-    found  = 1'b0;
-    for (int i = 0; i < Ranks; i++) begin
-      rank_idx_t r;
-      r = start + rank_idx_t'(i);
-      if (vec[r] && !found) begin
-        onehot[r] = 1'b1;
-        found     = 1'b1;
-      end
-    end
-    return onehot;
-  endfunction
-
-  phase_mask_t [Ranks-1:0] cas_first;
-
-  always_comb begin
-    for (int r = 0; r < Ranks; r++) cas_first[r] = first_phase(cas_mask[r]);
-  end
-
-  rank_idx_t turn_q, turn_d, turn_rank;
-  logic kept_q, kept_d;
-  logic cas_go, cas_keep, served_turn;
   logic [Ranks-1:0] keep_for;
 
   // A rank keeps the turn when its second CAS is live and is not a read
@@ -615,132 +564,34 @@ module vd_arb
     end
   end
 
-  // The outcome is worked out for each rank that may be in turn, side by side
-  // with the search for the rank in turn, which then only selects one.
-  always_comb begin
-    logic [Ranks-1:0] grant_for[Ranks];
-    logic [Ranks-1:0] turn_sel;
+  logic [Ranks-1:0] pa_clash;
 
-    turn_rank = first_from(cas_has, turn_q);
-    turn_sel  = first_onehot(cas_has, turn_q);
-
-    for (int t = 0; t < Ranks; t++) begin
-      logic [Ranks-1:0] others;
-      others       = cas_has & ~(Ranks'(1) << t);
-      grant_for[t] = '0;
-      if (cas_has == '0) begin
-        grant_for[t] = '0;
-      end else if (cas_follow[t]) begin
-        grant_for[t] = cas_iss[t] ? (Ranks'(1) << t) : '0;
-      end else if ((others & cas_follow & cas_iss) != '0) begin
-        grant_for[t] = first_onehot(others & cas_follow & cas_iss, rank_idx_t'(t));
-      end else if ((others & cas_follow) != '0) begin
-        // A rank that can follow waits for its phase in a later cycle
-        grant_for[t] = '0;
-      end else if (cas_iss[t]) begin
-        grant_for[t] = Ranks'(1) << t;
-      end else if ((others & cas_iss) != '0) begin
-        grant_for[t] = first_onehot(others & cas_iss, rank_idx_t'(t));
-      end
-    end
-
-    // One-hot grant, selected by the one-hot turn
-    cas_grant = '0;
-    for (int t = 0; t < Ranks; t++) cas_grant = cas_grant | (turn_sel[t] ? grant_for[t] : '0);
-    cas_go      = (cas_grant != '0);
-    served_turn = ((cas_grant & turn_sel) != '0);
-
-    cas_phase   = '0;
-    for (int r = 0; r < Ranks; r++) cas_phase = cas_phase | (cas_grant[r] ? cas_first[r] : '0);
-    cas_keep = ((cas_grant & keep_for) != '0) && !(kept_q && turn_rank == turn_q);
-
-    turn_d   = turn_q;
-    kept_d   = kept_q;
-    if (served_turn) begin
-      turn_d = cas_keep ? turn_rank : turn_rank + rank_idx_t'(1);
-      kept_d = cas_keep;
-    end else if (cas_go && turn_rank != turn_q) begin
-      turn_d = turn_rank;
-      kept_d = 1'b0;
-    end
-  end
-
-  // ===========================================================================
-  // Level 2 and level 1: PRE, ACT and maintenance
-  // ===========================================================================
-  rank_idx_t pa_ptr_q, pa_ptr_d, pa_next;
-  logic                                 pa_go;
-
-  // Each rank's PRE/ACT outcome is prepared for every phase the CAS may take,
-  // and for no CAS, so the CAS decision only selects among them.
-  phase_mask_t [Ranks-1:0][NumPhases:0] pa_first;  // index NumPhases: no CAS
-  logic        [Ranks-1:0]              pa_clash;  // cannot go with its rank's CAS
-
+  // A PRE or ACT cannot go with a CAS of its rank to the same bank
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
-      for (int q = 0; q < NumPhases; q++) begin
-        pa_first[r][q] = first_phase(pa_mask[r] & ~(phase_mask_t'(1) << q));
-      end
-      pa_first[r][NumPhases] = first_phase(pa_mask[r]);
       pa_clash[r] = pa_maint[r] || ((pa_pick_slot[r].bg == cas_pick_slot[r].bg) &&
                                     (pa_pick_slot[r].ba == cas_pick_slot[r].ba));
     end
   end
 
-  // Level 2 is run for every outcome of the CAS (rank c on phase q, or no
-  // CAS), and the CAS grant and the first phase of the granted rank then
-  // select one result with an AND-OR.
-  typedef struct packed {
-    logic [Ranks-1:0] grant;
-    phase_mask_t      phase;
-  } pa_pick_t;
-
-  function automatic pa_pick_t pa_outcome(input logic cas, input int unsigned cas_rank_at,
-                                          input int unsigned cas_phase_at);
-    pa_pick_t                pick;
-    logic        [Ranks-1:0] elig;
-    phase_mask_t [Ranks-1:0] first;
-    for (int r = 0; r < Ranks; r++) begin
-      first[r] = pa_first[r][cas?cas_phase_at : NumPhases];
-      elig[r]  = pa_has[r] && (first[r] != '0) && !(cas && (cas_rank_at == r) && pa_clash[r]);
-    end
-    pick.grant = first_onehot(elig, pa_ptr_q);
-    pick.phase = '0;
-    for (int r = 0; r < Ranks; r++) pick.phase = pick.phase | (pick.grant[r] ? first[r] : '0);
-    return pick;
-  endfunction
-
-  always_comb begin
-    pa_pick_t pick;
-
-    pick = (cas_grant == '0) ? pa_outcome(1'b0, 0, 0) : '0;
-    for (int c = 0; c < Ranks; c++) begin
-      for (int q = 0; q < NumPhases; q++) begin
-        pick = pick | ((cas_grant[c] && cas_first[c][q]) ? pa_outcome(1'b1, c, q) : '0);
-      end
-    end
-
-    pa_grant = pick.grant;
-    pa_phase = pick.phase;
-    pa_go    = (pa_grant != '0);
-    pa_next  = '0;
-    for (int r = 0; r < Ranks; r++) begin
-      pa_next = pa_next | (pa_grant[r] ? rank_idx_t'(r + 1) : '0);
-    end
-    pa_ptr_d = pa_go ? pa_next : pa_ptr_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      turn_q   <= '0;
-      kept_q   <= 1'b0;
-      pa_ptr_q <= '0;
-    end else begin
-      turn_q   <= turn_d;
-      kept_q   <= kept_d;
-      pa_ptr_q <= pa_ptr_d;
-    end
-  end
+  vd_arb_l2 #(
+    .Ranks(Ranks)
+  ) u_l2 (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .cas_has_i   (cas_has),
+    .cas_iss_i   (cas_iss),
+    .cas_follow_i(cas_follow),
+    .cas_mask_i  (cas_mask),
+    .keep_i      (keep_for),
+    .pa_has_i    (pa_has),
+    .pa_mask_i   (pa_mask),
+    .pa_clash_i  (pa_clash),
+    .cas_grant_o (cas_grant),
+    .cas_phase_o (cas_phase),
+    .pa_grant_o  (pa_grant),
+    .pa_phase_o  (pa_phase)
+  );
 
   // ===========================================================================
   // Decision by rank

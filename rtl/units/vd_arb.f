@@ -1,2 +1,3 @@
 ../vd_arb_l3.sv
+../vd_arb_l2.sv
 ../vd_arb.sv

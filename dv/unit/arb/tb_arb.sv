@@ -750,8 +750,8 @@ module tb_arb;
 
   task automatic trace_decision();
     if (phase_count == trace_phase && cycle >= trace_from && cycle <= trace_to) begin
-      $write("trace %0d: turn %0d has %b follow %b iss %b", cycle, u_dut.turn_q, u_dut.cas_has,
-             u_dut.cas_follow, u_dut.cas_iss);
+      $write("trace %0d: turn %0d has %b follow %b iss %b", cycle, u_dut.u_l2.turn_q,
+             u_dut.cas_has, u_dut.cas_follow, u_dut.cas_iss);
       $write(" bus %0d/%0d/%0d/%0d last %0d", u_dut.bus[0][0], u_dut.bus[0][1], u_dut.bus[1][0],
              u_dut.bus[1][1], u_dut.last_rank);
       $display(" cas %b r%0d id%0d p%0d %s", cas_issue.valid, cas_issue.rank, cas_issue.id,
