@@ -58,7 +58,8 @@ The units and their storage are listed below.
      - Counters in nCK
    * - vd_arb
      - 1
-     - Levels 3, 2 and 1, phase placement
+     - Candidate slots, level 3 (vd_arb_l3), levels 2 and 1 (vd_arb_l2),
+       phase placement
      - FCFS queues per rank
    * - vd_dp
      - 1
