@@ -151,18 +151,15 @@ failing test shows.
        closes in the cycle it enters the pool) cannot fail, because the
        older line's ACT always comes first in arrival order. The full build
        and ``stage_soft_pre_reopen`` cover that hazard.
-   * - Hard head timing
-     - vd_hcmd applies its issue register copy to the offered head, which
-       puts about 0.5 ns of logic in front of the candidate evaluation of
-       vd_arb. The arbiter's own synthesis constraints model its inputs as
-       registers (200 ps), so only the whole-controller run times this path.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
    * - File size
-     - vd_arb.sv and vd_timing_state.sv hold about 690 and 710 lines of
-       logic, above the split guide of about 600, after the issue register
-       copies and the precomputed candidate evaluation were added.
+     - vd_timing_state.sv holds about 715 lines of logic, above the split
+       guide of about 600. The counters and the views built from them are
+       the natural seam, which the proofs' hierarchical names have kept
+       together so far. vd_arb.sv holds about 620 lines since its level 2
+       and level 1 moved to vd_arb_l2.
    * - Four-port build in coverage
      - ``make coverage`` runs the full:4 lines of ``dv/tests/ports4.list``.
        Its min:4 lines run in the simulator only, because their build costs
