@@ -120,7 +120,7 @@ module vd_ref
   slot_nck_t q_wr_q, turn_gap_q, base_q;
   slot_nck_t turn_q, line_rest_q, line_q, scrub_nck_q, ref_nck_q;
   slot_nck_t tail_nck_q, rfc_zq_d, rfc_zq_q;
-  cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_q, stop_q;
+  cyc_t window_d, window_q, xs_q, upd_len_q, drain_q, exit_d, stop_q;
   cyc_t wake_d, wake_q;
   cyc_t [  NumRanks-1:0] ref_len_q;
   logic [  NumRanks-1:0] pd_en_q;
@@ -173,7 +173,6 @@ module vd_ref
       ref_len_q     <= '0;
       upd_len_q     <= '0;
       drain_q       <= '0;
-      exit_q        <= '0;
       stop_q        <= '0;
     end else begin
       // Terms straight from the set
@@ -214,9 +213,11 @@ module vd_ref
       stop_q    <= to_cycles(tail_nck_q) + StopMargin;
       upd_len_q <= cyc_min(cyc_t'(upd_slot_q), window_q);
       drain_q   <= cyc_t'(CmdDelay) + to_cycles(slot_nck_t'(data_q) + DrainMargin);
-      exit_q    <= to_cycles(vd_reg_pkg::SlotPaWait + slot_nck_t'(xs_q)) + ExitMargin;
     end
   end
+
+  // The update sequencer registers the exit time inside its late flag
+  assign exit_d = to_cycles(vd_reg_pkg::SlotPaWait + slot_nck_t'(xs_q)) + ExitMargin;
 
   // ===========================================================================
   // Refresh frame
@@ -469,7 +470,7 @@ module vd_ref
     .start_i      (upd_go),
     .len_i        (upd_len_q),
     .drain_i      (drain_q),
-    .exit_i       (exit_q),
+    .exit_i       (exit_d),
     .lp_active_i  (lp_active_i),
     .ctrlupd_ack_i(dfi_i.ctrlupd_ack),
     .phyupd_req_i (dfi_i.phyupd_req),

@@ -12,7 +12,8 @@ module vd_ref_upd
     input logic clk_i,
     input logic rst_ni,
 
-    // Slot start and lengths, in cycles
+    // Slot start and lengths, in cycles. The exit time is the value for the
+    // next cycle.
     input logic                start_i,
     input logic [CycWidth-1:0] len_i,
     input logic [CycWidth-1:0] drain_i,
@@ -104,15 +105,15 @@ module vd_ref_upd
   logic phyupd_q, phyupd_d;
   logic phymstr_q, phymstr_d;
 
+  logic late_q, late_d;
   logic busy, last, cut, late, settled;
   logic [NumRanks-1:0] acked, pending;
-  cyc_t stop;
+  cyc_t stop_d;
 
   assign busy    = (state_q != UpdIdle);
   assign last    = busy && (left_q == '0);
   assign cut     = busy && (left_q <= CutLeft);
-  assign stop    = sr_q ? exit_i + TailCycles : TailCycles;
-  assign late    = (left_q <= stop);
+  assign late    = late_q;
   assign acked   = busy ? maint_ack_i : '0;
   assign pending = mask_q & ~acked;
   // No grant before the DFI low-power handshake has ended, because the PHY
@@ -287,6 +288,11 @@ module vd_ref_upd
     end
   end
 
+  // The late flag is registered from the next count and stop point, because
+  // it reaches the requests to the power unit and its DFI low-power state.
+  assign stop_d = sr_d ? exit_i + TailCycles : TailCycles;
+  assign late_d = (left_d <= stop_d);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       state_q       <= UpdIdle;
@@ -305,6 +311,7 @@ module vd_ref_upd
       ctrlupd_q     <= 1'b0;
       phyupd_q      <= 1'b0;
       phymstr_q     <= 1'b0;
+      late_q        <= 1'b1;
     end else begin
       state_q       <= state_d;
       left_q        <= left_d;
@@ -322,6 +329,7 @@ module vd_ref_upd
       ctrlupd_q     <= ctrlupd_d;
       phyupd_q      <= phyupd_d;
       phymstr_q     <= phymstr_d;
+      late_q        <= late_d;
     end
   end
 
@@ -364,6 +372,24 @@ module vd_ref_upd
   `VD_ASSERT(a_self_refresh_left, !last || in_sr_q == '0, clk_i, rst_ni)
   `VD_ASSERT(a_grants_end_early, !last || !grant, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
+
+`ifndef VD_NO_ASSERT
+  // The late flag matches the compare against this cycle's exit time
+  cyc_t exit_seen_q;
+  cyc_t stop_now;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      exit_seen_q <= '0;
+    end else begin
+      exit_seen_q <= exit_i;
+    end
+  end
+
+  assign stop_now = sr_q ? exit_seen_q + TailCycles : TailCycles;
+
+  `VD_ASSERT(a_late_in_step, late_q == (left_q <= stop_now), clk_i, rst_ni)
+`endif
 
   // A request is withdrawn only once the slot is running out
   for (genvar r = 0; r < NumRanks; r++) begin : g_held
