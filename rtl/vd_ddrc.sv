@@ -335,6 +335,8 @@ module vd_ddrc
   logic             [NumRanks-1:0] ref_scrub_hold;
   logic             [NumRanks-1:0] rank_self;
   logic             [NumRanks-1:0] rank_xsdll;
+  logic             [NumRanks-1:0] rank_self_next;
+  logic             [NumRanks-1:0] rank_xsdll_next;
   logic                            lp_active;
 
   always_comb begin
@@ -359,6 +361,8 @@ module vd_ddrc
     .soft_busy_i  (soft_busy),
     .self_i       (rank_self),
     .xsdll_i      (rank_xsdll),
+    .self_next_i  (rank_self_next),
+    .xsdll_next_i (rank_xsdll_next),
     .lp_active_i  (lp_active),
     .rank_down_i  (rank_down),
     .scrub_start_o(scrub_start),
@@ -422,7 +426,9 @@ module vd_ddrc
     .lp_active_o     (lp_active),
     .low_o           (rank_low),
     .self_o          (rank_self),
-    .xsdll_o         (rank_xsdll)
+    .xsdll_o         (rank_xsdll),
+    .self_next_o     (rank_self_next),
+    .xsdll_next_o    (rank_xsdll_next)
   );
 
   vd_arb u_arb (

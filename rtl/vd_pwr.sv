@@ -43,10 +43,13 @@ module vd_pwr
     input  logic       lp_ctrl_ack_i,
     output logic       lp_active_o,
 
-    // CKE low per rank, and ranks in their own self-refresh
+    // CKE low per rank, ranks in their own self-refresh and ranks waiting
+    // for tXSDLL, the last two also as they will be in the next cycle
     output logic [NumRanks-1:0] low_o,
     output logic [NumRanks-1:0] self_o,
-    output logic [NumRanks-1:0] xsdll_o
+    output logic [NumRanks-1:0] xsdll_o,
+    output logic [NumRanks-1:0] self_next_o,
+    output logic [NumRanks-1:0] xsdll_next_o
 );
 
   // ===========================================================================
@@ -132,42 +135,44 @@ module vd_pwr
 
   for (genvar r = 0; r < NumRanks; r++) begin : g_rank
     vd_pwr_rank u_rank (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .ready_i    (ready_i),
-      .pd_en_i    (cfg_i.pwr.pd_en[r]),
-      .sr_allow_i (SelfRefresh && !cfg_i.rank_hard[r]),
-      .sr_en_i    (cfg_i.pwr.sr_en[r]),
-      .sr_req_i   (cfg_i.pwr.sr_req[r]),
-      .pd_idle_i  (cfg_i.pwr.pd_idle),
-      .sr_idle_i  (cfg_i.pwr.sr_idle),
-      .xsdll_i    (cfg_i.timing.xsdll),
-      .rfc_wait_i (rfc_wait_q),
-      .rfc_clear_i(rfc_clear),
-      .soft_i     (!cfg_i.rank_hard[r]),
-      .ref_maint_i(ref_maint_i[r]),
-      .ref_hold_i (ref_hold_i[r]),
-      .ref_own_o  (ref_own_o[r]),
-      .ref_drop_o (ref_drop_o[r]),
-      .sys_maint_i(sys_maint_i[r]),
-      .sys_hold_i (sys_hold_i[r]),
-      .sys_ack_o  (sys_ack_o[r]),
-      .upd_open_i (upd_open_i),
-      .hold_next_i(hold_next_i[r]),
-      .slot_ref_i (slot_ref),
-      .scrub_i    (scrub_i[r]),
-      .maint_o    (maint_o[r]),
-      .hold_o     (hold_o[r]),
-      .maint_ack_i(maint_ack[r]),
-      .ack_cmd_i  (pa_issue.cmd),
-      .act_i      (act[r]),
-      .work_i     (work[r]),
-      .pending_i  (pending_q[r]),
-      .quiet_i    (quiet),
-      .want_o     (want[r]),
-      .low_o      (low_o[r]),
-      .self_o     (self_o[r]),
-      .xsdll_o    (xsdll_o[r])
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .ready_i     (ready_i),
+      .pd_en_i     (cfg_i.pwr.pd_en[r]),
+      .sr_allow_i  (SelfRefresh && !cfg_i.rank_hard[r]),
+      .sr_en_i     (cfg_i.pwr.sr_en[r]),
+      .sr_req_i    (cfg_i.pwr.sr_req[r]),
+      .pd_idle_i   (cfg_i.pwr.pd_idle),
+      .sr_idle_i   (cfg_i.pwr.sr_idle),
+      .xsdll_i     (cfg_i.timing.xsdll),
+      .rfc_wait_i  (rfc_wait_q),
+      .rfc_clear_i (rfc_clear),
+      .soft_i      (!cfg_i.rank_hard[r]),
+      .ref_maint_i (ref_maint_i[r]),
+      .ref_hold_i  (ref_hold_i[r]),
+      .ref_own_o   (ref_own_o[r]),
+      .ref_drop_o  (ref_drop_o[r]),
+      .sys_maint_i (sys_maint_i[r]),
+      .sys_hold_i  (sys_hold_i[r]),
+      .sys_ack_o   (sys_ack_o[r]),
+      .upd_open_i  (upd_open_i),
+      .hold_next_i (hold_next_i[r]),
+      .slot_ref_i  (slot_ref),
+      .scrub_i     (scrub_i[r]),
+      .maint_o     (maint_o[r]),
+      .hold_o      (hold_o[r]),
+      .maint_ack_i (maint_ack[r]),
+      .ack_cmd_i   (pa_issue.cmd),
+      .act_i       (act[r]),
+      .work_i      (work[r]),
+      .pending_i   (pending_q[r]),
+      .quiet_i     (quiet),
+      .want_o      (want[r]),
+      .low_o       (low_o[r]),
+      .self_o      (self_o[r]),
+      .xsdll_o     (xsdll_o[r]),
+      .self_next_o (self_next_o[r]),
+      .xsdll_next_o(xsdll_next_o[r])
     );
   end
 

@@ -50,7 +50,9 @@ module vd_pwr_rank
     output logic want_o,
     output logic low_o,
     output logic self_o,
-    output logic xsdll_o
+    output logic xsdll_o,
+    output logic self_next_o,
+    output logic xsdll_next_o
 );
 
   typedef enum logic [1:0] {
@@ -405,6 +407,12 @@ module vd_pwr_rank
   end
 
   assign xsdll_o = (xsdll_q != '0);
+
+  // Both flags as they will be in the next cycle, for the refresh unit's
+  // registered slot start
+  assign self_next_o = own_d && (power_d == PowerSelf);
+  assign xsdll_next_o = (maint_ack_i && ack_cmd_i == CmdSrx) ? (xsdll_cycles != '0)
+                                                             : (xsdll_q > XsdllWidth'(1));
 
   // ===========================================================================
   // Assertions

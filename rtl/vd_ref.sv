@@ -29,9 +29,12 @@ module vd_ref
     output logic       [NumRanks-1:0] hold_soon_o,
     input  logic       [NumRanks-1:0] soft_busy_i,
 
-    // Power state and ranks that init never woke
+    // Power state, also as it will be in the next cycle, and ranks that
+    // init never woke
     input logic [NumRanks-1:0] self_i,
     input logic [NumRanks-1:0] xsdll_i,
+    input logic [NumRanks-1:0] self_next_i,
+    input logic [NumRanks-1:0] xsdll_next_i,
     input logic                lp_active_i,
     input logic [NumRanks-1:0] rank_down_i,
 
@@ -325,13 +328,30 @@ module vd_ref
     return index;
   endfunction
 
+  // Soft ranks that must take a slot, else those that want one. Both credit
+  // sums are compared before due selects one, because due arrives late.
+  function automatic logic [NumRanks-1:0] soft_pick(
+      input logic [NumRanks-1:0] ready, input logic [NumRanks-1:0] due,
+      input logic [NumRanks-1:0] busy, input credit_t [NumRanks-1:0] owed);
+    logic [NumRanks-1:0] urgent;
+    logic [NumRanks-1:0] want;
+    for (int r = 0; r < NumRanks; r++) begin
+      credit_t owed_due;
+      owed_due = owed[r] + credit_t'(1);
+      urgent[r] = ready[r] && (due[r] ? (owed_due >= CreditMax) : (owed[r] >= CreditMax));
+      want[r]   = urgent[r] || (ready[r] && !busy[r]
+                                && (due[r] ? (owed_due > CreditMin) : (owed[r] > CreditMin)));
+    end
+    return (urgent != '0) ? urgent : want;
+  endfunction
+
   localparam logic [1:0] BusySkipLast = 2'd3;
 
   credit_t [NumRanks-1:0] owed_q, owed_d;
   logic [NumRanks-1:0][1:0] busy_skip_q;
-  logic [NumRanks-1:0] due, urgent, want, soft_go;
-  rank_t owner, ref_rank;
-  logic upd_window, hard_window, ref_go, upd_go, slot_scrub;
+  logic [NumRanks-1:0]      due;
+  rank_t owner, ref_rank, ref_rank_d, ref_rank_q;
+  logic upd_window, hard_window, ref_go, ref_go_d, ref_go_q, upd_go, slot_scrub;
   logic [NumRanks-1:0] ref_done;
   logic [NumRanks-1:0] ref_placed;
   logic [NumRanks-1:0] ref_issued;
@@ -354,25 +374,12 @@ module vd_ref
     upd_window  = upd_window_q;
     hard_window = hard_window_q;
 
-    // The slot has no room for tXS after an SRX, so a rank whose DLL is
-    // still locking takes no slot. Its credit keeps counting. Both credit
-    // sums are compared before due selects one, because due arrives late.
     for (int r = 0; r < NumRanks; r++) begin
-      credit_t due_next;
-      logic    counts;
-      logic    ready;
-      counts = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r];
-      ready = counts && !xsdll_i[r];
-      due[r] = start_q && counts && even_owner_q[r];
-      due_next = owed_q[r] + credit_t'(1);
-      urgent[r] = ready && (due[r] ? (due_next >= CreditMax) : (owed_q[r] >= CreditMax));
-      want[r]   = urgent[r] || (ready && !busy_q[r]
-                                && (due[r] ? (due_next > CreditMin) : (owed_q[r] > CreditMin)));
+      due[r] = start_q && !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r] && even_owner_q[r];
     end
 
-    soft_go = (urgent != '0) ? urgent : want;
-    ref_rank = hard_window ? owner : first_from(soft_go, owner);
-    ref_go = start_q && ref_en_q && !upd_window && (hard_window ? hard_up_q : (soft_go != '0));
+    ref_rank = ref_rank_q;
+    ref_go = ref_go_q;
     upd_go = start_q && upd_window && (upd_len_q != '0);
 
     // A slot that the credit forces on a busy soft rank carries its scrub
@@ -398,6 +405,44 @@ module vd_ref
       end else if (ref_placed[r] && !due[r]) begin
         owed_d[r] = owed_q[r] - credit_t'(1);
       end
+    end
+  end
+
+  // ===========================================================================
+  // Slot start
+  // ===========================================================================
+  // The start and rank of a refresh slot are registered from the next values
+  // of their inputs, because they reach the holds and requests of the power
+  // unit and its DFI low-power state in the same cycle. The slot has no room
+  // for tXS after an SRX, so a rank whose DLL is still locking takes no slot.
+  // Its credit keeps counting.
+  always_comb begin
+    logic [NumRanks-1:0] ready;
+    logic [NumRanks-1:0] due_next;
+    logic [NumRanks-1:0] soft_go;
+    logic                hard_next;
+
+    for (int r = 0; r < NumRanks; r++) begin
+      logic counts;
+      counts = !cfg_i.rank_hard[r] && cfg_i.refresh.ref_en && !rank_down_i[r] && !self_next_i[r];
+      ready[r] = counts && !xsdll_next_i[r];
+      due_next[r] = tick && counts && !win_d[0] && (win_owner == rank_t'(r));
+    end
+
+    soft_go = soft_pick(ready, due_next, soft_busy_i, owed_d);
+    hard_next = !win_d[0] && cfg_i.rank_hard[win_owner];
+    ref_rank_d = hard_next ? win_owner : first_from(soft_go, win_owner);
+    ref_go_d   = tick && cfg_i.refresh.ref_en && (win_d != 3'd1)
+              && (hard_next ? !rank_down_i[win_owner] : (soft_go != '0));
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ref_go_q   <= 1'b0;
+      ref_rank_q <= '1;
+    end else begin
+      ref_go_q   <= ref_go_d;
+      ref_rank_q <= ref_rank_d;
     end
   end
 
@@ -537,6 +582,9 @@ module vd_ref
     `VD_ASSERT(a_scrub_in_slot, !scrub_start_o[r] || (ref_open[r] && ref_hold[r]), clk_i, rst_ni)
   end
 
+  `VD_ASSERT(a_power_next, self_i == $past(self_next_i) && xsdll_i == $past(xsdll_next_i), clk_i,
+             rst_ni)
+
 `ifndef VD_NO_ASSERT
   // A hard slot holds its rank for exactly the length it started with, and
   // the refresh slot fits its window once a new timing set has settled
@@ -584,6 +632,24 @@ module vd_ref
 
   `VD_ASSERT(a_hard_hold_length, hard_end |-> run_q == len_seen_q, clk_i, rst_ni)
   `VD_ASSERT(a_slot_fits_window, !(ref_en_q && frame_on && &same_q) || slot_fits, clk_i, rst_ni)
+
+  // The registered slot start matches the start taken from this cycle's
+  // registers
+  logic  [NumRanks-1:0] ready_now;
+  logic  [NumRanks-1:0] soft_now;
+  logic                 go_now;
+  rank_t                rank_now;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      ready_now[r] = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r] && !xsdll_i[r];
+    end
+    soft_now = soft_pick(ready_now, due, busy_q, owed_q);
+    rank_now = hard_window ? owner : first_from(soft_now, owner);
+    go_now   = start_q && ref_en_q && !upd_window && (hard_window ? hard_up_q : (soft_now != '0));
+  end
+
+  `VD_ASSERT(a_start_in_step, ref_go == go_now && ref_rank == rank_now, clk_i, rst_ni)
 `endif
 
 endmodule

@@ -36,6 +36,7 @@ module tb_ref;
   logic       [NumRanks-1:0] hold_soon;
   logic       [NumRanks-1:0] soft_busy;
   logic       [NumRanks-1:0] self_refresh;
+  logic       [NumRanks-1:0] self_next;
   logic                      lp_active;
   logic       [NumRanks-1:0] cke_low;
   logic       [NumRanks-1:0] scrub_start;
@@ -43,6 +44,7 @@ module tb_ref;
   logic       [NumRanks-1:0] scrub_busy;
   logic       [NumRanks-1:0] scrub_hold;
   logic       [NumRanks-1:0] xsdll;
+  logic       [NumRanks-1:0] xsdll_next;
   logic       [NumRanks-1:0] ref_drop;
   logic       [NumRanks-1:0] ref_issued;
   maint_req_t [NumRanks-1:0] pwr_q;
@@ -70,6 +72,8 @@ module tb_ref;
     .soft_busy_i  (soft_busy),
     .self_i       (self_refresh),
     .xsdll_i      (xsdll),
+    .self_next_i  (self_next),
+    .xsdll_next_i (xsdll_next),
     .lp_active_i  (lp_active),
     .rank_down_i  (cke_low),
     .scrub_start_o(scrub_start),
@@ -280,7 +284,7 @@ module tb_ref;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      xsdll          <= '0;
+      xsdll_next     <= '0;
       ref_drop       <= '0;
       self_refresh_q <= '0;
       ref_drops = 0;
@@ -294,7 +298,7 @@ module tb_ref;
           xsdll_left[r] = $urandom_range(20, 300);
         else if (!cfg.rank_hard[r] && self_refresh_q[r] && !self_refresh[r])
           xsdll_left[r] = (int'(cfg.timing.xsdll) + 3) / 4 + 1;
-        xsdll[r] <= (xsdll_left[r] > 0);
+        xsdll_next[r] <= (xsdll_left[r] > 0);
       end
       self_refresh_q <= self_refresh;
       ref_drop       <= ref_drop_on ? NumRanks'($urandom) : '0;
@@ -303,6 +307,17 @@ module tb_ref;
   end
 
   assign ref_issued = maint_ack & ~ref_drop;
+
+  // The power unit shows both flags a cycle ahead as well
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      self_refresh <= '0;
+      xsdll        <= '0;
+    end else begin
+      self_refresh <= self_next;
+      xsdll        <= xsdll_next;
+    end
+  end
 
   always @(posedge clk) begin
     if (cycle > WatchdogCycles) begin
@@ -441,7 +456,7 @@ module tb_ref;
     frame        = frame_cycles(cfg);
     rst_n        = 1'b0;
     down         = '0;
-    self_refresh = '0;
+    self_next    = '0;
     cke_low      = '0;
     busy_mode    = BusyNone;
     sre_refused  = 1'b0;
@@ -518,10 +533,10 @@ module tb_ref;
     // no slot. The settings change only between frames of the checker.
     busy_mode <= BusyNone;
     for (int k = 0; k < 4; k++) begin
-      self_refresh <= NumRanks'($urandom) & ~cfg.rank_hard;
+      self_next <= NumRanks'($urandom) & ~cfg.rank_hard;
       run_frames(3);
     end
-    self_refresh <= '0;
+    self_next <= '0;
     run_frames(2);
 
     // A rank whose CKE init never raised takes no refresh
