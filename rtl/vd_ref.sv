@@ -233,38 +233,51 @@ module vd_ref
   // slot lengths of the new set have settled.
   localparam cyc_t SettleLead = cyc_t'(SettleCycles + 3);
 
-  cyc_t       pos_q;
-  logic [2:0] win_q;
-  logic       start_q;
-  logic [2:0] win_d;
-  logic [2:0] settle_q;
+  cyc_t pos_q, pos_d;
+  logic [2:0] win_q, win_d;
+  logic [2:0] settle_q, settle_d;
+  logic start_q, tick_q, tick_d;
   logic frame_on, tick, near;
 
   assign frame_on = (window_q != '0);
-  assign tick     = frame_on && (pos_q >= window_q - cyc_t'(1)) && (settle_q == '0);
+  assign tick     = tick_q;
   assign win_d    = tick ? win_q + 3'd1 : win_q;
   assign near     = frame_on && ({1'b0, pos_q} + {1'b0, SettleLead} >= {1'b0, window_q});
+
+  always_comb begin
+    // A held window start keeps its position until it is taken
+    pos_d = pos_q;
+    if (tick || !frame_on) begin
+      pos_d = '0;
+    end else if (pos_q < window_q - cyc_t'(1)) begin
+      pos_d = pos_q + cyc_t'(1);
+    end
+
+    settle_d = settle_q;
+    if (frame_on && window_d != window_q) begin
+      settle_d = 3'(SettleCycles);
+    end else if (settle_q != '0) begin
+      settle_d = settle_q - 3'd1;
+    end
+  end
+
+  // The window start is registered from the next position, because it
+  // reaches the announced holds of the power unit in the same cycle
+  assign tick_d = (window_d != '0) && (pos_d >= window_d - cyc_t'(1)) && (settle_d == '0);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pos_q    <= '0;
       win_q    <= 3'd7;
       start_q  <= 1'b0;
+      tick_q   <= 1'b0;
       settle_q <= '0;
     end else begin
-      // A held window start keeps its position until it is taken
-      if (tick || !frame_on) begin
-        pos_q <= '0;
-      end else if (pos_q < window_q - cyc_t'(1)) begin
-        pos_q <= pos_q + cyc_t'(1);
-      end
-      win_q   <= win_d;
-      start_q <= tick;
-      if (frame_on && window_d != window_q) begin
-        settle_q <= 3'(SettleCycles);
-      end else if (settle_q != '0) begin
-        settle_q <= settle_q - 3'd1;
-      end
+      pos_q    <= pos_d;
+      win_q    <= win_d;
+      start_q  <= tick;
+      tick_q   <= tick_d;
+      settle_q <= settle_d;
     end
   end
 
@@ -650,6 +663,9 @@ module vd_ref
   end
 
   `VD_ASSERT(a_start_in_step, ref_go == go_now && ref_rank == rank_now, clk_i, rst_ni)
+  `VD_ASSERT(a_tick_in_step,
+             tick == (frame_on && (pos_q >= window_q - cyc_t'(1)) && (settle_q == '0)), clk_i,
+             rst_ni)
 `endif
 
 endmodule
