@@ -47,23 +47,30 @@ module vd_pwr_lp (
   logic      [2:0] settle_q;
   logic      [3:0] wakeup_q;
   logic            drained;
+  logic            start_ok;
   logic            go;
-  logic            leave;
+  logic            stop;
 
   // New work is seen here a cycle before the ranks see it, so a request
   // never starts in the cycle that work arrives.
-  assign drained = all_low_i && (low_count_q >= drain_i);
-  assign go      = ready_i && lp_en_i && !upd_open_i && drained && !want_i && !work_i && !ack_q;
-  assign leave   = !ready_i || !lp_en_i || upd_open_i || !all_low_i || want_i;
+  assign drained  = all_low_i && (low_count_q >= drain_i);
+  assign start_ok = ready_i && lp_en_i && !upd_open_i && drained && !work_i && !ack_q;
+  assign go       = start_ok && !want_i;
+  assign stop     = !ready_i || !lp_en_i || upd_open_i || !all_low_i;
 
+  // The want of the ranks comes last, through their requests, so it only
+  // overrides the next state taken without it.
   always_comb begin
     state_d = state_q;
     unique case (state_q)
-      LpOff:   if (go) state_d = LpReq;
-      LpReq:   if (leave) state_d = LpExit;
+      LpOff:   if (start_ok) state_d = LpReq;
+      LpReq:   if (stop) state_d = LpExit;
       LpExit:  if (!ack_q && settle_q >= SettleCycles) state_d = LpOff;
       default: state_d = LpOff;
     endcase
+
+    if (want_i && state_q == LpOff) state_d = LpOff;
+    if (want_i && state_q == LpReq) state_d = LpExit;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
