@@ -65,6 +65,8 @@ module tb_pwr;
   logic       [NumRanks-1:0] ref_issued;
   logic       [NumRanks-1:0] scrub;
   logic       [NumRanks-1:0] xsdll;
+  logic       [NumRanks-1:0] self_next;
+  logic       [NumRanks-1:0] xsdll_next;
 
   vd_pwr u_dut (
     .clk_i           (clk),
@@ -91,7 +93,9 @@ module tb_pwr;
     .lp_active_o     (lp_active),
     .low_o           (low),
     .self_o          (self_refresh),
-    .xsdll_o         (xsdll)
+    .xsdll_o         (xsdll),
+    .self_next_o     (self_next),
+    .xsdll_next_o    (xsdll_next)
   );
 
   // ===========================================================================
@@ -266,15 +270,20 @@ module tb_pwr;
   // The arbiter decides from the request of the previous cycle, so no
   // command of a rank may be decided in the cycle after one in which its
   // scrub phase was open. tXSDLL runs for ceil(tXSDLL / 4) + 1 cycles from
-  // each SRX decision.
+  // each SRX decision. The self-refresh and tXSDLL flags match the next
+  // values shown a cycle earlier.
   logic [NumRanks-1:0] scrub_q;
+  logic [NumRanks-1:0] self_next_q;
+  logic [NumRanks-1:0] xsdll_next_q;
   int                  xsdll_left   [NumRanks];
   int                  scrub_cycles;
   int                  xsdll_seen;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      scrub_q <= '0;
+      scrub_q      <= '0;
+      self_next_q  <= '0;
+      xsdll_next_q <= '0;
       scrub_cycles = 0;
       xsdll_seen   = 0;
       foreach (xsdll_left[r]) xsdll_left[r] = 0;
@@ -298,9 +307,14 @@ module tb_pwr;
           xsdll_left[r] = (int'(cfg.timing.xsdll) + 3) / 4 + 1;
           xsdll_seen++;
         end
+        if (self_refresh[r] != self_next_q[r] || xsdll[r] != xsdll_next_q[r]) begin
+          fail($sformatf("rank %0d power flags differ from their next values", r));
+        end
         if (scrub[r]) scrub_cycles++;
       end
-      scrub_q <= scrub;
+      scrub_q      <= scrub;
+      self_next_q  <= self_next;
+      xsdll_next_q <= xsdll_next;
     end
   end
 
