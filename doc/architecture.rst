@@ -355,9 +355,10 @@ register of vd_pwr and its acknowledge returns from the issue register, and
 every acknowledge must fall inside the slot.
 vd_ref_upd counts a drain time before its first grant and after every
 acknowledged command, and registers the PHY's update and PHY master inputs.
-The start and rank of a refresh slot, and the update slot's late flag, are
-registered from the next values of their inputs, because they reach the
-holds and requests of vd_pwr and its DFI low-power state in the same cycle.
+The window start, the start and rank of a refresh slot and the update
+slot's late flag are registered from the next values of their inputs,
+because they reach the holds and requests of vd_pwr and its DFI low-power
+state in the same cycle.
 vd_pwr therefore also gives vd_ref the self-refresh and tXSDLL flags of
 every rank as they will be in the next cycle.
 
