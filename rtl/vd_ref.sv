@@ -451,6 +451,7 @@ module vd_ref
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      // The frame leaves reset in window 7, which rank 3 owns
       ref_go_q   <= 1'b0;
       ref_rank_q <= '1;
     end else begin
