@@ -459,8 +459,8 @@ module vd_soft
 
     // The three oldest lines of each rank, in arrival order. A CAS follows
     // only the CAS of every older line, and never an RMW read, so the line
-    // stays locked until its write. The second line may open another bank
-    // while the first waits for its CAS.
+    // stays locked until its write. The second and third lines may open
+    // other banks while the first waits for its CAS.
     pool_vec_t rmw_read;
 
     always_comb begin
@@ -471,7 +471,11 @@ module vd_soft
         pool_vec_t head;
         pool_vec_t second;
         pool_vec_t third;
+        pool_vec_t head_pa;
+        pool_vec_t second_pa;
+        pool_vec_t third_pa;
         bank_t     head_bank;
+        bank_t     second_bank;
         logic      first_go;
         logic      second_go;
 
@@ -487,13 +491,29 @@ module vd_soft
         cas_sel[r][2] = second_go ? (third & cas_ok) : '0;
 
         head_bank     = '0;
+        second_bank   = '0;
         for (int i = 0; i < PoolDepth; i++) begin
           if (head[i]) head_bank = head_bank | {line[i].bg, line[i].ba};
+          if (second[i]) second_bank = second_bank | {line[i].bg, line[i].ba};
         end
-        pa_sel[r][0] = head & pa_ok;
+
+        // PRE or ACT of the first two of the three oldest lines that need
+        // one, each in a bank that no older line of the three uses
+        head_pa = head & pa_ok;
         for (int i = 0; i < PoolDepth; i++) begin
-          pa_sel[r][1][i] = second[i] && pa_ok[i] && (head != '0) &&
-                            ({line[i].bg, line[i].ba} != head_bank);
+          second_pa[i] = second[i] && pa_ok[i] && ({line[i].bg, line[i].ba} != head_bank);
+          third_pa[i]  = third[i] && pa_ok[i] && ({line[i].bg, line[i].ba} != head_bank) &&
+                         ({line[i].bg, line[i].ba} != second_bank);
+        end
+        if (head_pa != '0) begin
+          pa_sel[r][0] = head_pa;
+          pa_sel[r][1] = (second_pa != '0) ? second_pa : third_pa;
+        end else if (second_pa != '0) begin
+          pa_sel[r][0] = second_pa;
+          pa_sel[r][1] = third_pa;
+        end else begin
+          pa_sel[r][0] = third_pa;
+          pa_sel[r][1] = '0;
         end
       end
     end
