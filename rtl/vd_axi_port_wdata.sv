@@ -113,16 +113,30 @@ module vd_axi_port_wdata
   logic     seg_end;
 
   logic     asm_full_q;
+  logic     asm_placed_q;
+  slot_t    asm_slot_q;
   logic     store;
+  logic     ram_write;
+  logic     bypass;
+  logic     bypass_q;
+  logic     asm_free;
 
   assign step       = step_beat(walk_q);
   assign burst_end  = (walk_q.len == '0);
   assign seg_end    = burst_end || step.line_change;
 
+  // A complete line takes its slot at once, and reaches the buffer in the
+  // first cycle without a fetch. The fetches of a port's write run can hold
+  // the buffer for many cycles, so a line placed meanwhile is offered
+  // anyway, and its own fetch takes it from the line register.
+  assign store      = asm_full_q && !asm_placed_q && slot_valid_i;
+  assign bypass     = fetch_i && asm_placed_q && !bypass_q && (fetch_slot_i == asm_slot_q);
+  assign ram_write  = asm_full_q && (asm_placed_q || slot_valid_i) && !fetch_i && !bypass_q;
+  assign asm_free   = ram_write || bypass_q;
+
   // A beat merges into the line register once the complete line held there
-  // is being written out.
-  assign store      = asm_full_q && slot_valid_i && !fetch_i;
-  assign beat_take  = walk_valid_q && w_head_valid && (!asm_full_q || store);
+  // is being written out or was fetched in the previous cycle.
+  assign beat_take  = walk_valid_q && w_head_valid && (!asm_full_q || asm_free);
   assign burst_take = burst_head_valid && (!walk_valid_q || (beat_take && burst_end));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -167,14 +181,23 @@ module vd_axi_port_wdata
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       asm_full_q    <= 1'b0;
+      asm_placed_q  <= 1'b0;
+      asm_slot_q    <= '0;
+      bypass_q      <= 1'b0;
       asm_last_q    <= 1'b0;
       asm_tracker_q <= '0;
       asm_strb_q    <= '0;
     end else begin
       if (store) begin
-        asm_full_q <= 1'b0;
-        asm_strb_q <= '0;
+        asm_placed_q <= 1'b1;
+        asm_slot_q   <= slot_i;
       end
+      if (asm_free) begin
+        asm_full_q   <= 1'b0;
+        asm_placed_q <= 1'b0;
+        asm_strb_q   <= '0;
+      end
+      bypass_q <= bypass;
 
       if (beat_take) begin
         asm_full_q    <= seg_end;
@@ -207,14 +230,18 @@ module vd_axi_port_wdata
   // ===========================================================================
   wbuf_data_t ram_rdata;
 
+  slot_t      ram_addr;
+
+  assign ram_addr = fetch_i ? fetch_slot_i : asm_placed_q ? asm_slot_q : slot_i;
+
   vd_ram_1rw #(
     .Depth(BufLines),
     .Width(LineWidth)
   ) u_wbuf_data (
     .clk_i  (clk_i),
-    .req_i  (fetch_i || store),
+    .req_i  (fetch_i || ram_write),
     .we_i   (!fetch_i),
-    .addr_i (fetch_i ? fetch_slot_i : slot_i),
+    .addr_i (ram_addr),
     .wdata_i(asm_data_q),
     .rdata_o(ram_rdata.data)
   );
@@ -224,9 +251,9 @@ module vd_axi_port_wdata
     .Width(LineBytes)
   ) u_wbuf_strb (
     .clk_i  (clk_i),
-    .req_i  (fetch_i || store),
+    .req_i  (fetch_i || ram_write),
     .we_i   (!fetch_i),
-    .addr_i (fetch_i ? fetch_slot_i : slot_i),
+    .addr_i (ram_addr),
     .wdata_i(asm_strb_q),
     .rdata_o(ram_rdata.strb)
   );
@@ -248,9 +275,10 @@ module vd_axi_port_wdata
     end
   end
 
+  // A fetch of the line still in the line register takes it from there
   always_ff @(posedge clk_i) begin
     if (fetch_load) begin
-      fetch_data_q <= ram_rdata;
+      fetch_data_q <= bypass_q ? '{data: asm_data_q, strb: asm_strb_q} : ram_rdata;
     end
   end
 
@@ -261,8 +289,13 @@ module vd_axi_port_wdata
   // ===========================================================================
   `VD_ASSERT(a_wlast, beat_take |-> w_head.last == burst_end, clk_i, rst_ni)
   `VD_ASSERT(a_burst_room, burst_valid_i |-> burst_ready_o, clk_i, rst_ni)
-  `VD_ASSERT(a_beat_needs_room, beat_take |-> !asm_full_q || store, clk_i, rst_ni)
-  `VD_ASSERT(a_store_slot, store |-> slot_valid_i && !fetch_i, clk_i, rst_ni)
+  `VD_ASSERT(a_beat_needs_room, beat_take |-> !asm_full_q || asm_free, clk_i, rst_ni)
+  `VD_ASSERT(a_store_slot, store |-> slot_valid_i && asm_full_q, clk_i, rst_ni)
+  `VD_ASSERT(a_write_placed, ram_write |-> asm_placed_q || store, clk_i, rst_ni)
+  `VD_ASSERT(a_bypass_placed, bypass_q |-> asm_full_q && asm_placed_q, clk_i, rst_ni)
+  `VD_ASSERT(a_no_write_in_fetch, ram_write |-> !fetch_i, clk_i, rst_ni)
+  `VD_COVER(c_line_placed_in_fetch, store && fetch_i, clk_i, rst_ni)
+  `VD_COVER(c_fetch_bypass, bypass, clk_i, rst_ni)
   `VD_ASSERT(a_strobes_in_lanes, beat_take |-> (w_head.strb & ~beat_lanes(walk_q)) == '0, clk_i,
              rst_ni)
   `VD_ASSERT_KNOWN(a_w_ready_known, w_ready_o, clk_i, rst_ni)
