@@ -105,7 +105,11 @@ sits on a reset net outside the wrappers.
 
 A port splits a burst into line requests, at most one per cycle. A read line
 leaves only with a reserved read buffer slot and a write line only once its
-data is complete in the write buffer. vd_map registers each line and either
+data is complete and has its write buffer slot. The buffer has one port, and
+a fetch for a write CAS takes it first. A line completed during a run of
+fetches takes its slot and is offered at once, is written in the first cycle
+without a fetch, and is read from the line register when its own fetch comes
+first. vd_map registers each line and either
 passes the decoded request on or returns a rejection one cycle later, which the
 port completes with DECERR. A skid register behind its output lets it take one
 line per cycle while the back end holds the output, and its ready depends on

@@ -3115,8 +3115,10 @@ would ever issue.
 BUILD=min uses the same pool without reordering. The CAS commands of each
 soft rank are decided in the order in which its lines reached the pool, and
 no CAS of a younger line is decided between the RMW read and the write of a
-partial write. The second oldest line of a rank may open its row while the
-oldest waits, when the two are in different banks. The SOFT register has no
+partial write. The three oldest lines of a rank are the candidates for its
+PRE and ACT commands. The rank offers the first two of them that need one,
+each in a bank that no older line of the three uses, so the second and third
+lines can open their rows while the oldest waits. The SOFT register has no
 effect.
 
 Because the pool is served in arrival order, BUILD=min takes first the
