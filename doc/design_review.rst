@@ -741,3 +741,90 @@ target3_burst_bg, stays in the suite and fails (known issues).
      - Fixed. The unit recipe passes PORTS, the soft bench follows the port
        count, and ``dv/tests/ports4.list`` runs it in both four-port builds.
      - unit_soft
+
+10 Soft intake order for bursts, second attempt
+===============================================
+
+A second change for target 3 under 1 KiB bursts was read by a reviewer who
+had no part in it. It had three parts: an intake order in both builds (due
+lines, then lines that keep the direction and change bank group, then any
+change of bank group in the full build, then lines that keep the direction,
+then the rest, among the ports at the highest AxQOS, with a line held while
+its bank holds another port's lines of another row), PRE/ACT candidates of
+BUILD=min taken from the three oldest lines of a rank instead of two, and a
+write line placed in the AXI port's write buffer while a fetch run holds
+the buffer. The intake order reached 79.9 percent CKE-low residency in the
+full build and 77.5 percent in BUILD=min on ``target3_burst_bg``, still
+below 85 percent, and broke the clock (finding 1), so it was not taken.
+The other two parts are in this version. The findings of section 9 were
+checked against the change: 1 to 3 were fixed by it, 4 recurred as
+finding 1 below, and 5 is fixed in this version by the four-port lines of
+the soft bench.
+
+.. list-table:: Soft intake order review, second attempt
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - The intake misses 2.5 ns in vd_soft alone. The new terms (a bank
+       reference select per port, a row compare, the QoS rank and the
+       tiers) lie between the map's line and the intake grant, and 119
+       endpoints after the grant fail, worst -175.3 ps at the wait counters
+       (``make synth SYN_TOP=vd_soft``).
+     - medium
+     - Intake order not taken. Registering the clash and the QoS rank per
+       port would cost a cycle for each newly offered line.
+     - make synth
+   * - 2
+     - A bank reference outlives the lines of its port. Pool stalled, port 6
+       sends one read of row 5 to bank 0/0, port 7 four reads of row 5 and
+       then four of row 9. After port 6's CAS the bank holds only port 7's
+       lines, yet port 7's row-9 line waits at its map until the stall ends.
+     - low
+     - Intake order not taken, so none of this is in this version.
+     - none in this version
+   * - 3
+     - ``target4_stream`` full build fell from 84.2 to 81.2 percent with the
+       intake order.
+     - low
+     - Intake order not taken. This version measures 83.5 percent.
+     - target4_stream
+   * - 4
+     - The write-buffer bypass (the fetch of a placed line before its
+       buffer write) is hardly exercised: ``unit_axi_port`` seed 1 had 3
+       bypasses in 14,715 placed lines, seed 2 none, and a fault that always
+       takes the fetch data from the buffer passed seed 2.
+     - low
+     - Fixed. A directed case of the port bench fetches placed lines during
+       fetch runs and fails when it produced no bypass.
+     - unit_axi_port
+   * - 5
+     - An assertion of the intake order can never fire in BUILD=min and
+       gives two lint warnings.
+     - low
+     - Intake order not taken.
+     - make lint
+   * - 6
+     - The soft bench failed on a zero count of held clashing lines but not
+       on a zero count of clashing lines taken when due.
+     - low
+     - Intake order not taken.
+     - none in this version
+   * - 7
+     - The four-port wait bound is checked at unit level only in the
+       eight-port build (finding 5 of section 9).
+     - low
+     - Fixed in this version, as in section 9.
+     - unit_soft (ports4 lines)
+
+The reviewer found the BUILD=min look-ahead sound: the third line is kept
+out of the banks of the head and the second line, the two candidates are in
+different banks, and removing either bank compare fails an assertion of
+``unit_soft`` in BUILD=min. The write line placement writes a placed line
+either in the first cycle without a fetch or not at all when its own fetch
+takes it from the line register, and never writes the buffer during a fetch.
