@@ -13,8 +13,13 @@ wait_cover smt   all_hard    reach       wait_reach
 wait_inv   ind   all_hard    reach       inv
 wait_serve ind   all_hard    reach       inv         service     inv_assumed
 wait_ind   ind   all_hard    wait        inv         service     inv_assumed service_assumed
+soft_inv   ind   rank3_soft  reach       inv
+soft_serve ind   rank3_soft  reach       inv         service     inv_assumed
+soft_ind   ind   rank3_soft  wait        inv         service     inv_assumed service_assumed
 wait_most  smt   all_hard    reach       wait_reach  inv         service
 wait_sane  smt   all_hard    reach       wait_reach  inv         service     inv_assumed service_assumed
+soft_most  smt   rank3_soft  reach       wait_reach  inv         service
+soft_sane  smt   rank3_soft  reach       wait_reach  inv         service     inv_assumed service_assumed
 
 [options]
 hard:       mode bmc
@@ -38,6 +43,11 @@ wait_inv:   depth 3
 wait_serve: mode prove
 wait_serve: depth 22
 wait_ind:   depth 2
+soft_inv:   mode prove
+soft_inv:   depth 3
+soft_serve: mode prove
+soft_serve: depth 22
+soft_ind:   depth 2
 ind:        vcd_sim on
 wait_most:  mode cover
 wait_most:  depth 40
@@ -45,6 +55,12 @@ wait_most:  vcd off
 wait_sane:  mode cover
 wait_sane:  depth 30
 wait_sane:  vcd off
+soft_most:  mode cover
+soft_most:  depth 30
+soft_most:  vcd off
+soft_sane:  mode cover
+soft_sane:  depth 30
+soft_sane:  vcd off
 multiclock off
 
 [engines]

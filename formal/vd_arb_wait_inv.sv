@@ -35,9 +35,17 @@ module vd_arb_wait_inv
     else if (since_q != '1) since_q <= since_q + 1'b1;
   end
 
-  vd_reg_pkg::timing_t timing;
+  vd_reg_pkg::timing_t             timing;
+  logic                [Ranks-1:0] hard;
 
   assign timing = vd_arb_formal.cfg.timing;
+  assign hard   = vd_arb_formal.cfg.rank_hard;
+
+  // Banks of each role: a hard requestor owns ba 0 or 2 of groups 0 and 1,
+  // and the soft candidates reach ba 0 and 1 of the same groups.
+  function automatic logic owned(input logic hard_rank, input int unsigned b);
+    return hard_rank ? (b % 2 == 0) && (b < 8) : (b % 4 < 2) && (b < 8);
+  endfunction
 
   // A task that proved a group in a run of its own assumes it instead
 `ifdef VD_WAIT_INV_ASSUMED
@@ -71,7 +79,10 @@ module vd_arb_wait_inv
                   (u_arb.u_timing.u_state.pa_dec_q == '0) && (u_arb.u_timing.u_state.bus_q == '0);
     for (int r = 0; r < Ranks; r++) begin
       for (int k = 0; k < 2; k++) begin
-        if (u_arb.cas_slot_q[r][k].valid || u_arb.pa_slot_q[r][k].valid) start_empty = 1'b0;
+        if ((hard[r] || since_q == 0) &&
+            (u_arb.cas_slot_q[r][k].valid || u_arb.pa_slot_q[r][k].valid)) begin
+          start_empty = 1'b0;
+        end
       end
     end
     start_reset = (u_arb.u_timing.u_limit.limit_q == '0) &&
@@ -190,7 +201,8 @@ module vd_arb_wait_inv
   // Bank and power state of the timing unit
   // ===========================================================================
   // Requestor p owns bank {0, g, p % 2, 0} of rank p / 2 in each group g, and
-  // no other bank opens.
+  // no other bank of a hard rank opens. A soft rank opens only the banks its
+  // candidates reach.
   logic banks_match, power_match;
 
   always_comb begin
@@ -198,10 +210,13 @@ module vd_arb_wait_inv
     power_match = 1'b1;
     for (int r = 0; r < Ranks; r++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        logic owned, open;
-        owned = (b % 2 == 0) && (b < 8);
-        open  = owned ? vd_arb_formal.open_q[2*r+(b/2)%2][b/4] : 1'b0;
-        if (u_arb.u_timing.u_state.open_now[r][b] != open) banks_match = 1'b0;
+        logic open;
+        if (hard[r]) begin
+          open = owned(1'b1, b) ? vd_arb_formal.open_q[2*r+(b/2)%2][b/4] : 1'b0;
+          if (u_arb.u_timing.u_state.open_now[r][b] != open) banks_match = 1'b0;
+        end else if (!owned(1'b0, b) && u_arb.u_timing.u_state.open_now[r][b]) begin
+          banks_match = 1'b0;
+        end
       end
       if (u_arb.u_timing.u_state.power_now[r] !=
           (vd_arb_formal.awake_q[r] ? PowerUp : PowerDown)) begin
@@ -230,11 +245,11 @@ module vd_arb_wait_inv
     dec_match  = 1'b1;
 
     // Decision registers of vd_arb
-    if (cas_valid && !(u_arb.prev_cas_q.src == SrcHard &&
+    if (cas_valid && !(u_arb.prev_cas_q.src inside {SrcHard, SrcSoft} &&
                        u_arb.prev_cas_q.cmd inside {CmdRd, CmdWr})) begin
       prev_match = 1'b0;
     end
-    if (pa_valid && !((u_arb.prev_pa_q.src == SrcHard &&
+    if (pa_valid && !((u_arb.prev_pa_q.src inside {SrcHard, SrcSoft} &&
                        u_arb.prev_pa_q.cmd inside {CmdPre, CmdAct}) ||
                       (u_arb.prev_pa_q.src == SrcMaint && u_arb.prev_pa_q.cmd == CmdPdx))) begin
       prev_match = 1'b0;
@@ -249,7 +264,16 @@ module vd_arb_wait_inv
         ) || ((u_arb.prev_sel_q.pa_phase != '0) != pa_valid)) begin
       prev_match = 1'b0;
     end
-    if (cas_valid && (u_arb.prev_cas_q.bg[1] || u_arb.prev_cas_q.ba != ba_t'(2 * (u_arb.prev_cas_q.id % 2)))) begin
+    if (cas_valid && u_arb.prev_cas_q.src == SrcHard &&
+        (u_arb.prev_cas_q.bg[1] || u_arb.prev_cas_q.ba != ba_t'(2 * (u_arb.prev_cas_q.id % 2)))) begin
+      prev_match = 1'b0;
+    end
+    if (cas_valid && u_arb.prev_cas_q.src == SrcSoft &&
+        (u_arb.prev_cas_q.bg[1] || u_arb.prev_cas_q.ba[1] || u_arb.prev_cas_q.id != '0)) begin
+      prev_match = 1'b0;
+    end
+    if (pa_valid && u_arb.prev_pa_q.src == SrcSoft &&
+        (u_arb.prev_pa_q.bg[1] || u_arb.prev_pa_q.ba[1] || u_arb.prev_pa_q.id != '0)) begin
       prev_match = 1'b0;
     end
     if (pa_valid && u_arb.prev_pa_q.src == SrcHard &&
@@ -261,9 +285,16 @@ module vd_arb_wait_inv
       prev_match = 1'b0;
     end
     for (int r = 0; r < Ranks; r++) begin
-      if (u_arb.prev_sel_q.cas_here[r] && (u_arb.prev_cas_q.id / 2 != r)) prev_match = 1'b0;
+      if (u_arb.prev_sel_q.cas_here[r] &&
+          (hard[r] ? (u_arb.prev_cas_q.src != SrcHard || u_arb.prev_cas_q.id / 2 != r) :
+                     (u_arb.prev_cas_q.src != SrcSoft))) begin
+        prev_match = 1'b0;
+      end
       if (u_arb.prev_sel_q.pa_here[r] && u_arb.prev_pa_q.src == SrcHard &&
-          (u_arb.prev_pa_q.id / 2 != r)) begin
+          (!hard[r] || u_arb.prev_pa_q.id / 2 != r)) begin
+        prev_match = 1'b0;
+      end
+      if (u_arb.prev_sel_q.pa_here[r] && u_arb.prev_pa_q.src == SrcSoft && hard[r]) begin
         prev_match = 1'b0;
       end
       if (u_arb.prev_sel_q.act_here[r] !=
@@ -341,7 +372,7 @@ module vd_arb_wait_inv
     end
     for (int p = 0; p < Requestors; p++) begin
       if (u_arb.u_timing.u_state.cas_dec_q.own[p] !=
-          (cas_valid && u_arb.prev_cas_q.id == 3'(p))) begin
+          (cas_valid && u_arb.prev_cas_q.src == SrcHard && u_arb.prev_cas_q.id == 3'(p))) begin
         dec_match = 1'b0;
       end
       if (u_arb.u_timing.u_state.pa_dec_q.own_act[p] !=
@@ -379,17 +410,19 @@ module vd_arb_wait_inv
   // ===========================================================================
   // Counters that no command of the harness loads
   // ===========================================================================
-  // Banks outside the requestors' own, groups 2 and 3, refresh, self-refresh,
-  // mode register and ZQ limits stay at zero.
+  // Banks outside those the harness reaches, groups 2 and 3, refresh,
+  // self-refresh, mode register and ZQ limits stay at zero.
   logic idle_zero;
 
   always_comb begin
     idle_zero = 1'b1;
     for (int r = 0; r < Ranks; r++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (!((b % 2 == 0) && (b < 8)) &&
-            (u_arb.u_timing.u_state.rc_q[r][b] != '0 || u_arb.u_timing.u_state.rp_q[r][b] != '0 ||
-             u_arb.u_timing.u_state.rtp_q[r][b] != '0 || u_arb.u_timing.u_state.wr_q[r][b] != '0)) begin
+        if (!owned(
+                hard[r], b
+            ) && (u_arb.u_timing.u_state.rc_q[r][b] != '0 || u_arb.u_timing.u_state.rp_q[r][b] !=
+                  '0 || u_arb.u_timing.u_state.rtp_q[r][b] != '0 ||
+                  u_arb.u_timing.u_state.wr_q[r][b] != '0)) begin
           idle_zero = 1'b0;
         end
       end
@@ -420,6 +453,9 @@ module vd_arb_wait_inv
 
   always_comb begin
     order_strict = 1'b1;
+    for (int p = 0; p < Requestors; p++) begin
+      if (!hard[p/2] && (u_arb.u_l3.cas_in_q[p] || u_arb.u_l3.pa_in_q[p])) order_strict = 1'b0;
+    end
     for (int j = 0; j < Requestors; j++) begin
       for (int p = 0; p < Requestors; p++) begin
         if (u_arb.u_l3.cas_older_q[j][p] && !(u_arb.u_l3.cas_in_q[j] && u_arb.u_l3.cas_in_q[p])) begin
@@ -515,7 +551,9 @@ module vd_arb_wait_inv
     end
     for (int r = 0; r < Ranks; r++) begin
       for (int b = 0; b < NumBanks; b++) begin
-        if (u_arb.u_timing.u_state.rc_now[r][b] != left(timing.rc, u_props.act_age_q[r][b])) begin
+        if (hard[r] && u_arb.u_timing.u_state.rc_now[r][b] != left(
+                timing.rc, u_props.act_age_q[r][b]
+            )) begin
           act_match = 1'b0;
         end
       end
@@ -529,42 +567,85 @@ module vd_arb_wait_inv
   // Candidate slots
   // ===========================================================================
   // A hard slot holds the previous cycle's head of a requestor of its rank,
-  // and the CAS slots hold the oldest entries of the rank's queue.
+  // and the CAS slots hold the oldest entries of the rank's queue. A soft
+  // slot holds a command of its kind to a bank the soft candidates reach.
   logic slots_match;
+
+  // A hard slot matches the checker's copy of its requestor's head
+  function automatic logic hard_slot(input src_e src, input int unsigned p, input int unsigned r,
+                                     input cmd_e cmd, input bg_t bg, input ba_t ba,
+                                     input logic cas);
+    cand_t head;
+    head = u_props.head_q[p];
+    return src == SrcHard && p / 2 == r && cmd == head.cmd && bg == head.bg && ba == head.ba &&
+        (cas ? head.cmd inside {CmdRd, CmdWr} : head.cmd inside {CmdPre, CmdAct});
+  endfunction
+
+  function automatic logic soft_slot(input src_e src, input logic [2:0] id, input cmd_e cmd,
+                                     input bg_t bg, input ba_t ba, input logic cas);
+    return src == SrcSoft && id == '0 && !bg[1] && !ba[1] &&
+        (cas ? cmd inside {CmdRd, CmdWr} : cmd inside {CmdPre, CmdAct});
+  endfunction
 
   always_comb begin
     slots_match = 1'b1;
     for (int r = 0; r < Ranks; r++) begin
       for (int k = 0; k < 2; k++) begin
-        int unsigned p;
-        int          older;
-        p = u_arb.cas_slot_q[r][k].id;
-        if (u_arb.cas_slot_q[r][k].valid) begin
-          if (u_arb.cas_slot_q[r][k].src != SrcHard || p / 2 != r ||
-              u_arb.cas_slot_q[r][k].cmd != u_props.head_q[p].cmd ||
-              u_arb.cas_slot_q[r][k].bg != u_props.head_q[p].bg ||
-              u_arb.cas_slot_q[r][k].ba != u_props.head_q[p].ba ||
-              !(u_props.head_q[p].cmd inside {CmdRd, CmdWr}) || !u_arb.u_l3.cas_in_q[p]) begin
-            slots_match = 1'b0;
-          end
-          older = 0;
-          for (int j = 0; j < Requestors; j++) begin
-            if (j / 2 == r && u_arb.u_l3.cas_in_q[j] && u_arb.u_l3.cas_older_q[j][p]) older++;
-          end
-          if (older != k) slots_match = 1'b0;
+        int unsigned cas_id, pa_id;
+        int older;
+        logic cas_ok, pa_ok;
+        cas_id = u_arb.cas_slot_q[r][k].id;
+        pa_id  = u_arb.pa_slot_q[r][k].id;
+        if (hard[r]) begin
+          cas_ok = hard_slot(
+            u_arb.cas_slot_q[r][k].src,
+            cas_id,
+            r,
+            u_arb.cas_slot_q[r][k].cmd,
+            u_arb.cas_slot_q[r][k].bg,
+            u_arb.cas_slot_q[r][k].ba,
+            1'b1
+          ) && u_arb.u_l3.cas_in_q[cas_id];
+          pa_ok = hard_slot(
+            u_arb.pa_slot_q[r][k].src,
+            pa_id,
+            r,
+            u_arb.pa_slot_q[r][k].cmd,
+            u_arb.pa_slot_q[r][k].bg,
+            u_arb.pa_slot_q[r][k].ba,
+            1'b0
+          ) && u_arb.u_l3.pa_in_q[pa_id];
+        end else begin
+          cas_ok = soft_slot(
+            u_arb.cas_slot_q[r][k].src,
+            u_arb.cas_slot_q[r][k].id,
+            u_arb.cas_slot_q[r][k].cmd,
+            u_arb.cas_slot_q[r][k].bg,
+            u_arb.cas_slot_q[r][k].ba,
+            1'b1
+          );
+          pa_ok = soft_slot(
+            u_arb.pa_slot_q[r][k].src,
+            u_arb.pa_slot_q[r][k].id,
+            u_arb.pa_slot_q[r][k].cmd,
+            u_arb.pa_slot_q[r][k].bg,
+            u_arb.pa_slot_q[r][k].ba,
+            1'b0
+          );
         end
-        p = u_arb.pa_slot_q[r][k].id;
-        if (u_arb.pa_slot_q[r][k].valid) begin
-          if (u_arb.pa_slot_q[r][k].src != SrcHard || p / 2 != r ||
-              u_arb.pa_slot_q[r][k].cmd != u_props.head_q[p].cmd ||
-              u_arb.pa_slot_q[r][k].bg != u_props.head_q[p].bg ||
-              u_arb.pa_slot_q[r][k].ba != u_props.head_q[p].ba ||
-              !(u_props.head_q[p].cmd inside {CmdPre, CmdAct}) || !u_arb.u_l3.pa_in_q[p]) begin
-            slots_match = 1'b0;
-          end
+        if (u_arb.cas_slot_q[r][k].valid && !cas_ok) slots_match = 1'b0;
+        if (u_arb.pa_slot_q[r][k].valid && !pa_ok) slots_match = 1'b0;
+
+        // Entries of the rank's queue older than the one in CAS slot k
+        older = 0;
+        for (int j = 0; j < Requestors; j++) begin
+          if (j / 2 == r && u_arb.u_l3.cas_in_q[j] && u_arb.u_l3.cas_older_q[j][cas_id]) older++;
         end
+        if (hard[r] && u_arb.cas_slot_q[r][k].valid && older != k) slots_match = 1'b0;
       end
-      if (u_arb.cas_slot_q[r][1].valid && !u_arb.cas_slot_q[r][0].valid) slots_match = 1'b0;
+      if (hard[r] && u_arb.cas_slot_q[r][1].valid && !u_arb.cas_slot_q[r][0].valid) begin
+        slots_match = 1'b0;
+      end
       if (u_arb.maint_slot_q[r].valid && u_arb.maint_slot_q[r].req.cmd != CmdPdx) begin
         slots_match = 1'b0;
       end
