@@ -267,10 +267,12 @@ module vd_arb_formal
         (u_props.wait_rd_limit[r] == WaitRd && u_props.wait_wr_limit[r] == WaitWr);
   end
 
-  // Checked by the bounded tasks, so the wait proof keeps a single property
+  // Checked by the bounded tasks, so each unbounded proof keeps its own
 `ifndef VD_WAIT_PROOF
+`ifndef VD_ORDER_PROOF
 `ifndef VD_COVER_ONLY
   always @(posedge clk_i) if (rst_n) p_wait_ref : assert (&limit_match);
+`endif
 `endif
 `endif
 

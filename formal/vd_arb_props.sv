@@ -6,25 +6,34 @@
 
 // Formal tools take immediate assertions; simulators run the concurrent form.
 // The unbounded wait proof (VD_WAIT_PROOF) keeps only p_cas_bound, because
-// the time stamps of the other checks wrap in an unbounded run. The bounded
-// proofs leave p_cas_bound out, as their depth is short of its limit, and
-// the cover tasks (VD_COVER_ONLY) keep no assertion.
+// the time stamps of the other checks wrap in an unbounded run, and the
+// unbounded order proof (VD_ORDER_PROOF) keeps only p_fcfs, which reads no
+// time stamp. The bounded proofs leave p_cas_bound out, as their depth is
+// short of its limit, and the cover tasks (VD_COVER_ONLY) keep no assertion.
 `ifdef FORMAL
 `define VD_FORMAL_PROP(name, expr) \
   always @(posedge clk_i) if (rst_ni && started_q) name : assert (expr);
 `ifdef VD_COVER_ONLY
 `define VD_PROP(name, expr)
 `define VD_WAIT_PROP(name, expr)
+`define VD_ORDER_PROP(name, expr)
 `elsif VD_WAIT_PROOF
 `define VD_PROP(name, expr)
 `define VD_WAIT_PROP(name, expr) `VD_FORMAL_PROP(name, expr)
+`define VD_ORDER_PROP(name, expr)
+`elsif VD_ORDER_PROOF
+`define VD_PROP(name, expr)
+`define VD_WAIT_PROP(name, expr)
+`define VD_ORDER_PROP(name, expr) `VD_FORMAL_PROP(name, expr)
 `else
 `define VD_PROP(name, expr) `VD_FORMAL_PROP(name, expr)
 `define VD_WAIT_PROP(name, expr)
+`define VD_ORDER_PROP(name, expr) `VD_FORMAL_PROP(name, expr)
 `endif
 `else
 `define VD_PROP(name, expr) `VD_ASSERT(name, expr, clk_i, rst_ni && started_q)
 `define VD_WAIT_PROP(name, expr) `VD_PROP(name, expr)
+`define VD_ORDER_PROP(name, expr) `VD_PROP(name, expr)
 `endif
 
 module vd_arb_props
@@ -418,7 +427,7 @@ module vd_arb_props
     end
   end
 
-  `VD_PROP(p_fcfs, fcfs_ok)
+  `VD_ORDER_PROP(p_fcfs, fcfs_ok)
 
   // ===========================================================================
   // An active CAS issues within its wait bound
@@ -520,6 +529,7 @@ endmodule
 
 `undef VD_PROP
 `undef VD_WAIT_PROP
+`undef VD_ORDER_PROP
 `ifdef FORMAL
 `undef VD_FORMAL_PROP
 `endif
