@@ -40,6 +40,7 @@ RUN_DIR   = $(OUT)/test/$(TEST)_$(BUILD)$(PORTS_TAG)_$(SEED)
 UNIT      = $(patsubst unit_%,%,$(TEST))
 
 .PHONY: all lint elab test bound model mutants formal formal-deep formal-wait formal-induction \
+        formal-reach \
         format help clean
 
 all: lint elab test
@@ -51,7 +52,7 @@ help:
 	@echo "  bound also takes REF_EN ZQ_EN UPD_SLOT SCRUB_EN SCRUB_COUNT PD_EN PD_IDLE LP_EN"
 	@echo "  LP_WAKEUP_CYCLES PHYMSTR_SR WINDOW BUILD PORTS"
 	@echo "make vtest [TEST=name SEED=n BUILD=full|min PORTS=8|4] | coverage | formal | formal-deep | formal-wait"
-	@echo "make formal-induction"
+	@echo "make formal-induction | formal-reach"
 	@echo "make synth | pnr | model | mutants"
 
 # -----------------------------------------------------------------------------
@@ -143,7 +144,8 @@ mutants:
 
 # -----------------------------------------------------------------------------
 # Proofs of the scheduling core: the CI set, the deeper bounded set, the
-# unbounded wait proof by PDR and the wait induction with its invariants
+# wait proof by PDR, the inductions of both configurations and the covers
+# that check their invariants against reset
 # -----------------------------------------------------------------------------
 formal:
 	OUT=$(OUT) bash formal/run.sh ci
@@ -156,6 +158,9 @@ formal-wait:
 
 formal-induction:
 	OUT=$(OUT) bash formal/run.sh induction
+
+formal-reach:
+	OUT=$(OUT) bash formal/run.sh reach
 
 # -----------------------------------------------------------------------------
 # Source formatting with the team's flag set

@@ -11,10 +11,11 @@ suite=${1:-ci}
 jobs=${JOBS:-4}
 shift $(($# > 0))
 
-# Task sets and the wall-clock limit of each task in seconds
+# Task sets and the wall-clock limit of each task in seconds. A prove task
+# runs its base case and step side by side, on two processors.
 case $suite in
   ci)
-    tasks=(hard soft cover)
+    tasks=(hard soft cover wait_inv soft_inv order_hard order_soft wait_ind)
     limit=${FORMAL_LIMIT:-570}
     ;;
   deep)
@@ -26,13 +27,16 @@ case $suite in
     limit=${FORMAL_LIMIT:-14400}
     ;;
   induction)
-    # Base case and step of each task run side by side, so one task at a time
-    tasks=(wait_inv wait_serve wait_ind)
+    tasks=(wait_inv wait_serve wait_ind soft_inv soft_serve soft_ind order_hard order_soft)
     limit=${FORMAL_LIMIT:-14400}
-    jobs=${JOBS:-1}
+    jobs=${JOBS:-2}
+    ;;
+  reach)
+    tasks=(wait_most wait_sane soft_most soft_sane)
+    limit=${FORMAL_LIMIT:-14400}
     ;;
   *)
-    echo "usage: run.sh [ci|deep|wait|induction] [task...]" >&2
+    echo "usage: run.sh [ci|deep|wait|induction|reach] [task...]" >&2
     exit 2
     ;;
 esac
