@@ -52,6 +52,14 @@ The table lists the tests that fail on this version.
        review (design review, section 9). The losses it left were the
        one-port write buffer of the AXI port, whose WR data fetch delays
        the store of a burst's last lines, and the refresh slots with ZQCS.
+   * - ``soft_serve`` (``make formal-induction``)
+     - The service lemma of the wait proof with rank 3 soft fails its
+       induction step at k 22, and its base case holds to depth 22. The
+       counterexample is the fault given under "Soft CAS to a closed bank"
+       below, so ``p_cas_bound`` has no unbounded proof with a soft rank
+       and does not hold with candidates as free as the harness gives
+       them. The task ran 3,389 s of wall time at a load average of 32 to
+       47 from other work.
 
 1.2 Missed targets
 ------------------
@@ -109,19 +117,57 @@ failing test shows.
        run side by side. A tighter term (356 nCK instead of 430 and 402 for
        DDR4-3200, R = 4, M = 2) can be argued by hand but is not proved, so
        the present term is kept.
+   * - Soft CAS to a closed bank
+     - Level 2 counts a soft CAS candidate whose bank is closed as a
+       usable CAS of its rank, so that rank takes the CAS turn and keeps it
+       while the candidate can never issue. While the rank in turn cannot
+       follow the last burst, the other ranks are served by the follow rule
+       and the turn stays, so a hard CAS whose data cannot start within the
+       current cycle is passed over again and again by another hard rank
+       that can. The rank holds (tXP, tRFC, tXS and the like) are already
+       kept from level 2 for this reason, and a closed bank is not. In a
+       directed simulation of the formal harness from reset, which is not
+       part of the repository, with rank 3
+       offering CAS candidates to banks it never opens, ``p_cas_bound``
+       failed within 100 cycles of reset and a hard requestor's wait reached
+       the 63-cycle top of its counter, against the 42-cycle limit (five
+       seeds). With soft CAS candidates only to open banks the longest wait
+       in 20,000 cycles was 16 to 17 cycles over the same seeds, and with no
+       soft candidates 11 (one seed). Isolation of the hard ranks thus rests
+       on the
+       soft scheduler never offering a CAS to a closed bank, which no proof
+       or check states. The fix belongs to vd_arb (drop such a candidate
+       before level 2, as a held rank is dropped), or the harness must
+       state that rule of the soft scheduler and the soft wait proof must
+       assume it.
    * - Wait proof with a soft rank
-     - ``make formal-induction`` proves ``p_cas_bound`` for four hard ranks.
-       The configuration with rank 3 soft is checked by the bounded tasks
-       and the concurrent assertion of ``unit_arb`` only. ``make
-       formal-wait`` gives it to abc pdr, which was undecided after 4,821 s.
-       The invariants of the proof read the harness by its fixed layout
-       (requestor p in rank p / 2, with its own two banks).
+     - ``make formal-induction`` proves ``p_cas_bound`` with no depth limit
+       for four hard ranks only. With rank 3 soft the invariants hold
+       (``soft_inv``, k 3) and ``p_cas_bound`` follows from the service
+       lemma at k 2 (``soft_ind``), but the lemma itself fails its
+       induction step (``soft_serve`` above). Two attempts were made: the
+       k-induction at k 22, and abc pdr on the same lemma with the
+       invariants assumed, which was stopped undecided after 13 minutes.
+       No bounded task reaches a failure of ``p_cas_bound``, which needs
+       depth 53 (first CAS at step 10 and a wait past 42 cycles), so the
+       deepest bounded result is the lemma's base case at depth 22. The
+       invariants read the harness by its fixed layout (requestor p in rank
+       p / 2 with its own two banks, soft candidates on bank addresses 0
+       and 1 of groups 0 and 1).
    * - Formal depth in CI
-     - ``make formal`` checks CAS issue at shallow depths. The first CAS
-       issues at step 10, so the hard task (depth 12) and the soft task
-       (depth 11) check it over two and one steps. ``make formal-deep``
-       checks depths 24 and 18, and ``make formal-induction`` (17 to 31
-       minutes) is outside CI.
+     - ``p_cas_legal``, ``p_bus_legal``, ``p_pa_legal``,
+       ``p_one_per_phase``, ``p_pa_not_cas_bank`` and ``p_backlog_gap``
+       are bounded. ``make formal`` checks them at depth 12 with four hard
+       ranks and 11 with rank 3 soft, ``make formal-deep`` at 24 and 18.
+       The first CAS issues at step 10, so a full CAS wait at the 42-cycle
+       limit needs depth 52, which no task reaches. Their checker keeps
+       8-bit time stamps that wrap after 48 cycles, so an induction cannot
+       prove them as written. It would need saturating ages per constraint,
+       tied to the counters of vd_timing by invariants. The service lemma
+       of four hard ranks (``wait_serve``, k 22, 1,827 s on an earlier
+       revision) is far over the CI budget, so ``make formal`` proves
+       ``p_cas_bound`` only from that lemma (``wait_ind``), and the lemma
+       runs in ``make formal-induction``.
    * - Soft intake with partial writes
      - With three or more soft ports, each line taken while a waiting partial
        write is kept out by full RMW entries can let up to N - 2 more lines
