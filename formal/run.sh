@@ -27,7 +27,8 @@ case $suite in
     limit=${FORMAL_LIMIT:-14400}
     ;;
   induction)
-    tasks=(wait_inv wait_serve wait_ind soft_inv soft_serve soft_ind order_hard order_soft)
+    tasks=(wait_inv wait_serve wait_ind soft_inv soft_serve soft_ind open_serve open_ind order_hard
+      order_soft)
     limit=${FORMAL_LIMIT:-14400}
     jobs=${JOBS:-2}
     ;;

@@ -16,6 +16,8 @@ wait_ind   ind   all_hard    wait        inv         service     inv_assumed ser
 soft_inv   ind   rank3_soft  reach       inv
 soft_serve ind   rank3_soft  reach       inv         service     inv_assumed
 soft_ind   ind   rank3_soft  wait        inv         service     inv_assumed service_assumed
+open_serve ind   rank3_soft  reach       inv         service     inv_assumed open_cas
+open_ind   ind   rank3_soft  wait        inv         service     inv_assumed service_assumed open_cas
 order_hard ind   all_hard    order       inv         inv_assumed
 order_soft ind   rank3_soft  order       inv         inv_assumed
 wait_most  smt   all_hard    reach       wait_reach  inv         service
@@ -50,6 +52,9 @@ soft_inv:   depth 3
 soft_serve: mode prove
 soft_serve: depth 22
 soft_ind:   depth 2
+open_serve: mode prove
+open_serve: depth 22
+open_ind:   depth 2
 order:      mode prove
 order_hard: depth 2
 order_soft: depth 2
@@ -84,6 +89,7 @@ reach:      -D VD_COVER_ONLY
 wait_reach: -D VD_WAIT_COVER
 first_cas:  -D VD_FIRST_CAS_COVER
 order:      -D VD_ORDER_PROOF
+open_cas:   -D VD_SOFT_OPEN_CAS
 inv:             -D VD_WAIT_INV
 service:         -D VD_WAIT_SERVICE
 inv_assumed:     -D VD_WAIT_INV_ASSUMED

@@ -178,6 +178,19 @@ module vd_arb_formal
     end
   end
 
+`ifdef VD_SOFT_OPEN_CAS
+  // Soft CAS candidates only to banks that the evaluation sees open
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      if (SoftRank && soft_cas_valid_i[k]) begin
+        assume (u_arb.u_timing.u_state.open_now[3][{
+          1'b0, soft_bank_i[k][2], 1'b0, soft_bank_i[k][0]
+        }]);
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Power-down exit on every rank, then no maintenance
   // ===========================================================================
