@@ -56,10 +56,10 @@ The table lists the tests that fail on this version.
      - The service lemma of the wait proof with rank 3 soft fails its
        induction step at k 22, and its base case holds to depth 22. The
        counterexample is the fault given under "Soft CAS to a closed bank"
-       below, so ``p_cas_bound`` has no unbounded proof with a soft rank
-       and does not hold with candidates as free as the harness gives
-       them. The task ran 3,389 s of wall time at a load average of 32 to
-       47 from other work.
+       below, so ``p_cas_bound`` does not hold with soft candidates as free
+       as the harness gives them, and the proof with a soft rank needs the
+       rule of ``open_serve``. The task ran 3,389 s of wall time at a load
+       average of 32 to 47 from other work.
 
 1.2 Missed targets
 ------------------
@@ -127,33 +127,34 @@ failing test shows.
        that can. The rank holds (tXP, tRFC, tXS and the like) are already
        kept from level 2 for this reason, and a closed bank is not. In a
        directed simulation of the formal harness from reset, which is not
-       part of the repository, with rank 3
-       offering CAS candidates to banks it never opens, ``p_cas_bound``
-       failed within 100 cycles of reset and a hard requestor's wait reached
-       the 63-cycle top of its counter, against the 42-cycle limit (five
-       seeds). With soft CAS candidates only to open banks the longest wait
-       in 20,000 cycles was 16 to 17 cycles over the same seeds, and with no
-       soft candidates 11 (one seed). Isolation of the hard ranks thus rests
-       on the
-       soft scheduler never offering a CAS to a closed bank, which no proof
-       or check states. The fix belongs to vd_arb (drop such a candidate
-       before level 2, as a held rank is dropped), or the harness must
-       state that rule of the soft scheduler and the soft wait proof must
-       assume it.
+       part of the repository, with rank 3 offering CAS candidates to banks
+       it never opens, ``p_cas_bound`` failed within 100 cycles of reset
+       and a hard requestor's wait reached the 63-cycle top of its counter,
+       against the 42-cycle limit (five seeds). With soft CAS candidates
+       only to open banks the longest wait in 20,000 cycles was 16 to 17
+       cycles over the same seeds, and with no soft candidates 11 (one
+       seed). Isolation of the hard ranks thus rests on the soft scheduler
+       never offering a CAS to a closed bank, which no check of vd_soft
+       states. With that rule assumed in the formal harness
+       (``VD_SOFT_OPEN_CAS``) the wait proof of rank 3 soft holds unbounded
+       (``open_serve``, ``open_ind``). The fix belongs to vd_arb (drop such
+       a candidate before level 2, as a held rank is dropped), or vd_soft
+       must be shown to keep the rule.
    * - Wait proof with a soft rank
      - ``make formal-induction`` proves ``p_cas_bound`` with no depth limit
-       for four hard ranks only. With rank 3 soft the invariants hold
-       (``soft_inv``, k 3) and ``p_cas_bound`` follows from the service
-       lemma at k 2 (``soft_ind``), but the lemma itself fails its
-       induction step (``soft_serve`` above). Two attempts were made: the
-       k-induction at k 22, and abc pdr on the same lemma with the
-       invariants assumed, which was stopped undecided after 13 minutes.
-       No bounded task reaches a failure of ``p_cas_bound``, which needs
-       depth 53 (first CAS at step 10 and a wait past 42 cycles), so the
-       deepest bounded result is the lemma's base case at depth 22. The
-       invariants read the harness by its fixed layout (requestor p in rank
-       p / 2 with its own two banks, soft candidates on bank addresses 0
-       and 1 of groups 0 and 1).
+       for four hard ranks, and for rank 3 soft only under the rule that a
+       soft CAS goes to an open bank (``open_serve``, ``open_ind``). With
+       free soft candidates the invariants hold (``soft_inv``, k 3) and
+       ``p_cas_bound`` follows from the service lemma at k 2
+       (``soft_ind``), but the lemma fails its induction step
+       (``soft_serve`` above). Before the fault was found, abc pdr on the
+       same lemma with the invariants assumed was stopped undecided after
+       13 minutes. No bounded task reaches a failure of ``p_cas_bound``,
+       which needs depth 53 (first CAS at step 10 and a wait past 42
+       cycles), so the deepest bounded result with free candidates is the
+       lemma's base case at depth 22. The invariants read the harness by
+       its fixed layout (requestor p in rank p / 2 with its own two banks,
+       soft candidates on bank addresses 0 and 1 of groups 0 and 1).
    * - Formal depth in CI
      - ``p_cas_legal``, ``p_bus_legal``, ``p_pa_legal``,
        ``p_one_per_phase``, ``p_pa_not_cas_bank`` and ``p_backlog_gap``
