@@ -164,11 +164,12 @@ failing test shows.
        limit needs depth 52, which no task reaches. Their checker keeps
        8-bit time stamps that wrap after 48 cycles, so an induction cannot
        prove them as written. It would need saturating ages per constraint,
-       tied to the counters of vd_timing by invariants. The service lemma
-       of four hard ranks (``wait_serve``, k 22, 1,827 s on an earlier
-       revision) is far over the CI budget, so ``make formal`` proves
-       ``p_cas_bound`` only from that lemma (``wait_ind``), and the lemma
-       runs in ``make formal-induction``.
+       tied to the counters of vd_timing by invariants. The service lemmas
+       (``wait_serve`` and ``open_serve``, k 22, 1,032 s and 784 s of wall
+       time at a load average of 6 to 21) are over the CI budget, so ``make
+       formal`` proves ``p_cas_bound`` only from the lemma of four hard
+       ranks (``wait_ind``), and the lemmas run in ``make
+       formal-induction``.
    * - Soft intake with partial writes
      - With three or more soft ports, each line taken while a waiting partial
        write is kept out by full RMW entries can let up to N - 2 more lines
