@@ -178,6 +178,19 @@ module vd_arb_formal
     end
   end
 
+`ifdef VD_SOFT_OPEN_CAS
+  // Soft CAS candidates only to banks that the evaluation sees open
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      if (SoftRank && soft_cas_valid_i[k]) begin
+        assume (u_arb.u_timing.u_state.open_now[3][{
+          1'b0, soft_bank_i[k][2], 1'b0, soft_bank_i[k][0]
+        }]);
+      end
+    end
+  end
+`endif
+
   // ===========================================================================
   // Power-down exit on every rank, then no maintenance
   // ===========================================================================
@@ -267,10 +280,12 @@ module vd_arb_formal
         (u_props.wait_rd_limit[r] == WaitRd && u_props.wait_wr_limit[r] == WaitWr);
   end
 
-  // Checked by the bounded tasks, so the wait proof keeps a single property
+  // Checked by the bounded tasks, so each unbounded proof keeps its own
 `ifndef VD_WAIT_PROOF
+`ifndef VD_ORDER_PROOF
 `ifndef VD_COVER_ONLY
   always @(posedge clk_i) if (rst_n) p_wait_ref : assert (&limit_match);
+`endif
 `endif
 `endif
 
