@@ -12,6 +12,8 @@ module tb_axi_port;
   localparam int unsigned MaxErrors = 10;
   localparam int unsigned HangCycles = 20000;
   localparam int unsigned WbufLatency = WbufRdDelay + 1;  // drive edge to sampling edge
+  localparam int unsigned RunStart = 16;  // held write lines that open a fetch run
+  localparam int unsigned RunWait = 40;  // oldest held line's wait that opens one anyway
 
   // ===========================================================================
   // Clock, reset and the port
@@ -294,6 +296,16 @@ module tb_axi_port;
     wslot_t          line;
   } check_t;
 
+  // Directed case: the bench holds write fetches back and then sends them in
+  // one unbroken run, so that a line placed during the run has its fetch
+  // ahead of its buffer write.
+  typedef struct {
+    slot_t           slot;
+    bit              fresh;  // offered while the run was open
+    int              skip;   // run fetches let past it first
+    longint unsigned since;
+  } held_t;
+
   event_t          reject_q        [       $];
   event_t          fill_q          [       $];
   event_t          fetch_q         [       $];
@@ -305,6 +317,11 @@ module tb_axi_port;
   bit              wslot_busy      [BufLines];
   wslot_t          wslot           [BufLines];
   int              in_flight;
+
+  // Directed case
+  bit              directed;
+  bit              run_open;
+  held_t           held_q          [       $];
 
   // Traffic shape
   int              line_ready_pct;
@@ -342,6 +359,12 @@ module tb_axi_port;
   int              st_tracker_full;
   int              st_aw_full;
   int              st_read_passed;
+  int              st_placed;
+  int              st_in_fetch;
+  int              st_bypass;
+  int              st_run_bypass;
+  int              st_runs;
+  int              st_fresh_fetch;
 
   function automatic void fail(string msg);
     errors++;
@@ -438,16 +461,63 @@ module tb_axi_port;
     return b;
   endfunction
 
+  // Full and half width INCR writes whose lines complete in a few beats, with
+  // partial strobes on some beats
+  function automatic burst_c new_bypass_burst();
+    burst_c      b;
+    int unsigned pick;
+    b       = new();
+    b.write = 1'b1;
+    b.id    = id_t'(rnd(NumIds));
+    b.qos   = qos_t'(rnd(16));
+    b.lock  = 1'b0;
+    b.cache = 4'(rnd(16));
+    b.prot  = 3'(rnd(8));
+    b.kind  = BurstIncr;
+    b.size  = chance(80) ? 3'd5 : 3'd4;
+    b.len   = 8'(1 + rnd(16));
+
+    // At most 17 beats of 32 bytes from line 47 stays inside the 4 KB page
+    b.addr  = bases[rnd(4)] + addr_t'(rnd(4) * 4096 + rnd(48) * 64);
+    if (chance(20)) b.addr = b.addr + addr_t'(32);
+
+    plan_beats(b);
+    foreach (b.beats[n]) begin
+      data_t data;
+      strb_t strb;
+      for (int w = 0; w < AxiDataWidth / 32; w++) data[w*32+:32] = rnd32();
+      strb = '0;
+      pick = rnd(100);
+      for (int lane = b.beats[n].low; lane <= b.beats[n].high; lane++) begin
+        strb[lane] = (pick < 70) ? 1'b1 : (pick < 90) ? chance(50) : chance(10);
+      end
+      b.wdata.push_back(data);
+      b.wstrb.push_back(strb);
+    end
+    plan_segments(b);
+    return b;
+  endfunction
+
+  // Every line of the burst reaches a write buffer fetch
+  function automatic bit all_fetched(burst_c b);
+    if (!b.write) return 1'b1;
+    foreach (b.segs[s]) begin
+      if (is_refused(b.segs[s].line_addr)) return 1'b0;
+      if (b.segs[s].partial && is_weak(b.segs[s].line_addr)) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
   function automatic void generate_traffic();
     for (int k = 0; k < 2; k++) begin
       bit     write;
       burst_c b;
       if (serial >= num_txn) return;
-      write = chance(50);
+      write = directed ? chance(85) : chance(50);
       if (write ? (writes_open >= open_max) : (reads_open >= open_max)) continue;
       if (!chance(valid_pct)) continue;
-      b = new_burst(write);
-      if (!lines_free(b)) continue;
+      b = (directed && write) ? new_bypass_burst() : new_burst(write);
+      if (!lines_free(b) || (directed && !all_fetched(b))) continue;
       b.serial = serial++;
       hold_lines(b, 1'b1);
       if (write) begin
@@ -748,6 +818,9 @@ module tb_axi_port;
         end else if (line.partial && is_weak(line.addr)) begin
           withdraw_q.push_back('{due: cycle + 1 + 64'(rnd(delay_max)), slot: line.slot,
                                write: 1'b1});
+        end else if (directed) begin
+          held_q.push_back('{slot: line.slot, fresh: run_open, skip: chance(30) ? 1 + rnd(3) : 0,
+                           since: cycle});
         end else begin
           longint unsigned due;
           due = cycle + 2 + 64'(rnd(delay_max));
@@ -796,6 +869,24 @@ module tb_axi_port;
       wslot_busy[slot] = 1'b0;
       in_flight--;
     end
+  endfunction
+
+  // Next held line of the fetch run, or -1 outside a run. A line offered
+  // during the run goes first once the fetches it lets past are through.
+  function automatic int run_index();
+    if (!run_open && held_q.size() != 0
+        && (held_q.size() >= RunStart || cycle - held_q[0].since > 64'(RunWait))) begin
+      run_open = 1'b1;
+      st_runs++;
+    end
+    if (!run_open) return -1;
+    foreach (held_q[k]) begin
+      if (held_q[k].fresh) begin
+        if (held_q[k].skip == 0) return k;
+        held_q[k].skip--;
+      end
+    end
+    return 0;
   endfunction
 
   task automatic backend_drive();
@@ -853,8 +944,17 @@ module tb_axi_port;
 
     // Write buffer reads
     fetch = '0;
-    i     = due_index(fetch_q);
-    if (i >= 0) begin
+    i     = directed ? run_index() : due_index(fetch_q);
+    if (directed && i >= 0) begin
+      fetch = '{valid: 1'b1, port: port_t'(PortId), slot: held_q[i].slot};
+      check_q.push_back('{due: cycle + 64'(WbufLatency), slot: held_q[i].slot,
+                        line: wslot[held_q[i].slot]});
+      write_slot_event(held_q[i].slot, 1'b1, 1'b0);
+      cpl_q.push_back('{due: cycle + 1 + 64'(rnd(3)), slot: held_q[i].slot, write: 1'b1});
+      if (held_q[i].fresh) st_fresh_fetch++;
+      held_q.delete(i);
+      if (held_q.size() == 0) run_open = 1'b0;
+    end else if (i >= 0) begin
       fetch = '{valid: 1'b1, port: port_t'(PortId), slot: fetch_q[i].slot};
       check_q.push_back('{due: cycle + 64'(WbufLatency), slot: fetch_q[i].slot,
                         line: wslot[fetch_q[i].slot]});
@@ -928,6 +1028,16 @@ module tb_axi_port;
   endtask
 
   task automatic shape_traffic();
+    if (directed) begin
+      line_ready_pct = 100;
+      r_ready_pct    = 100;
+      b_ready_pct    = 100;
+      valid_pct      = 100;
+      open_max       = MaxOpen;
+      stop   <= 1'b0;
+      enable <= 1'b1;
+      return;
+    end
     if (cycle >= phase_until) begin
       phase_until    = cycle + 200 + 64'(rnd(3000));
       line_ready_pct = chance(30) ? 15 + rnd(30) : 60 + rnd(41);
@@ -979,6 +1089,8 @@ module tb_axi_port;
     cpl_q.delete();
     withdraw_q.delete();
     check_q.delete();
+    held_q.delete();
+    run_open    = 1'b0;
     aw_cur      = null;
     ar_cur      = null;
     r_burst     = null;
@@ -1045,6 +1157,22 @@ module tb_axi_port;
   end
 
   // ===========================================================================
+  // Write buffer events
+  // ===========================================================================
+  // The same events as the port's cover points c_line_placed_in_fetch and
+  // c_fetch_bypass, counted for the summary
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (u_dut.u_wr.u_wdata.store) st_placed++;
+      if (u_dut.u_wr.u_wdata.store && u_dut.u_wr.u_wdata.fetch_i) st_in_fetch++;
+      if (u_dut.u_wr.u_wdata.bypass) begin
+        st_bypass++;
+        if (directed) st_run_bypass++;
+      end
+    end
+  end
+
+  // ===========================================================================
   // Main loop
   // ===========================================================================
   always @(posedge clk) begin
@@ -1086,12 +1214,34 @@ module tb_axi_port;
   // ===========================================================================
   // Run
   // ===========================================================================
+  task automatic run_to_drain();
+    while (errors < MaxErrors) begin
+      @(posedge clk);
+      if (serial >= num_txn && reads_open == 0 && writes_open == 0 && in_flight == 0
+          && rst_n && !stop) begin
+        break;
+      end
+      if (rst_n && cycle - last_progress > 64'(HangCycles)) begin
+        fail($sformatf(
+             "No response for %0d cycles: %0d reads and %0d writes open",
+             HangCycles,
+             reads_open,
+             writes_open
+             ));
+        break;
+      end
+    end
+  endtask
+
   initial begin
+    int unsigned bypass_txn;
     int unsigned seed;
     seed = 1;
     void'($value$plusargs("SEED=%d", seed));
     num_txn = 10000;
     void'($value$plusargs("TXN=%d", num_txn));
+    bypass_txn = 1000;
+    void'($value$plusargs("BYPASS_TXN=%d", bypass_txn));
     rng_state = 64'(seed) * 64'h2545f4914f6cdd1d;
     salt      = mix64(64'(seed) + 64'h1234);
     foreach (bases[b]) begin
@@ -1113,23 +1263,17 @@ module tb_axi_port;
     stop        = 1'b0;
     enable      = 1'b1;
 
-    $display("tb_axi_port: seed %0d, %0d bursts, reset at cycle %0d", seed, num_txn, reset_at);
+    $display("tb_axi_port: seed %0d, %0d bursts, reset at cycle %0d, then %0d directed bursts",
+             seed, num_txn, reset_at, bypass_txn);
 
-    while (errors < MaxErrors) begin
-      @(posedge clk);
-      if (serial >= num_txn && reads_open == 0 && writes_open == 0 && in_flight == 0
-          && rst_n && !stop) begin
-        break;
-      end
-      if (rst_n && cycle - last_progress > 64'(HangCycles)) begin
-        fail($sformatf(
-             "No response for %0d cycles: %0d reads and %0d writes open",
-             HangCycles,
-             reads_open,
-             writes_open
-             ));
-        break;
-      end
+    // Random traffic
+    run_to_drain();
+
+    // Directed case: fetch runs over lines being placed
+    if (errors == 0) begin
+      directed = 1'b1;
+      num_txn  = num_txn + int'(bypass_txn);
+      run_to_drain();
     end
 
     // Drained: every queue empty and the port idle, then quiet
@@ -1140,6 +1284,7 @@ module tb_axi_port;
       if (!idle) fail("Port not idle at the end");
       if (line_valid) fail("Line request left at the end");
       if (n_quiet < 1000) fail("Too few quiet cycles to check register loads");
+      if (st_run_bypass == 0) fail("Directed case read no line from the line register");
     end
 
     $display("bursts: %0d reads, %0d writes (INCR %0d, WRAP %0d, FIXED %0d)", done_reads,
@@ -1152,6 +1297,10 @@ module tb_axi_port;
              st_resets);
     $display("order: %0d AR and %0d AW stall cycles at 32, %0d read lines ahead of waiting writes",
              st_tracker_full, st_aw_full, st_read_passed);
+    $display("write buffer: %0d lines placed, %0d during a fetch, %0d bypasses", st_placed,
+             st_in_fetch, st_bypass);
+    $display("directed: %0d bypasses, %0d fetch runs, %0d fetches of lines offered in a run",
+             st_run_bypass, st_runs, st_fresh_fetch);
     $display("cycles: %0d, %0d quiet", cycle, n_quiet);
 
     if (errors == 0) begin
