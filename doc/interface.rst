@@ -2235,12 +2235,19 @@ every burst finds its rows open and 201 nCK when none does. Refresh adds
 about 24 nCK per period (44 nCK for a slot with REF, 720 nCK for a slot with
 REF and ZQCS, one slot in four). The budget is therefore 203 to 225 nCK, a
 residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
-margin per period. The test measures 77.1 percent in the full build and
-70.0 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
-awake time of about 322 and 422 nCK per period, 97 to 219 nCK over the
-budget. The pool
-serves the two ports' bursts in turn and pairs CAS commands of one bank
-group at tCCD_L, and BUILD=min opens the banks of one burst at a time.
+margin per period. The test measures 77.7 percent in the full build and
+72.4 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
+awake time of about 314 and 389 nCK per period, 89 to 186 nCK over the
+budget. A trace of the rank's commands over the 84 periods of the test
+shows where the time goes. PDE follows the last CAS by exactly tRDPDEN or
+tWRPDEN, and PDX to the first CAS takes about 33 nCK, as the budget gives.
+The span from the first to the last CAS takes about 217 nCK in the full
+build and 321 nCK in BUILD=min before the write line placement and the
+BUILD=min look-ahead of this version, against 124 to 128. The pool takes
+the two ports' lines in turn, so two bursts that start in one bank group
+pair their CAS commands at tCCD_L, the write drain holds a write burst
+behind a read burst of the other port, and BUILD=min serves each rank in
+arrival order.
 
 13.1 Data register loads
 ------------------------
