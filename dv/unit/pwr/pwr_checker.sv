@@ -114,6 +114,8 @@ module pwr_checker
   bit                     req_dfi_q;
   logic   [          3:0] wakeup_q;
   bit                     upd_q;
+  logic   [ NumRanks-1:0] ref_hold_q;
+  logic   [ NumRanks-1:0] sys_hold_q;
   bit                     slot_ref;
   bit                     slot_owed    [NumRanks];
   logic   [DfiCmdLag-1:0] cmd_pipe_q;
@@ -198,6 +200,8 @@ module pwr_checker
       req_dfi_q         = 1'b0;
       wakeup_q          = '0;
       upd_q             = 1'b0;
+      ref_hold_q        = '0;
+      sys_hold_q        = '0;
       cmd_pipe_q        = '0;
       data_end_dfi      = Never;
       pde_count_o       = 0;
@@ -304,8 +308,10 @@ module pwr_checker
             rule(cycle_i >= last_ref_at[r] + 2, r, "CKE low in the cycle after a REF");
             rule(cmd == CmdPde || nck >= last_ref[r] + longint'(t.rfc), r, "SRE before tRFC");
             own[r] = !ref_ack_i[r] && !sys_ack_i[r];
+            // The holds are taken from the decision cycle, which is the
+            // cycle before the issue register
             if (own[r]) begin
-              rule(!ref_hold_i[r] && !sys_hold_i[r] && !upd_open_i, r, $sformatf(
+              rule(!ref_hold_q[r] && !sys_hold_q[r] && !upd_q, r, $sformatf(
                    "%s decided while a slot or walk holds the rank", cmd.name()));
             end
             // Scrub reads leave the idle count running
@@ -555,6 +561,8 @@ module pwr_checker
       req_dfi_q  = lp_req_i;
       wakeup_q   = lp_wakeup_i;
       upd_q      = upd_open_i;
+      ref_hold_q = ref_hold_i;
+      sys_hold_q = sys_hold_i;
       maint_q    = maint_i;
       ref_qqq    = ref_qq;
       sys_qqq    = sys_qq;
