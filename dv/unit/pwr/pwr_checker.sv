@@ -90,6 +90,8 @@ module pwr_checker
   bit                    pdx_shown_q[NumRanks];
   bit                    pending_q  [NumRanks];
   bit                    pending_qq [NumRanks];
+  bit                    pending_qqq[NumRanks];
+  bit                    early_work [NumRanks];
   longint                lp_seen;
 
   maint_req_t [NumRanks-1:0] maint_q, ref_q, sys_q;
@@ -187,6 +189,8 @@ module pwr_checker
         pdx_shown_q[r]   = 1'b0;
         pending_q[r]     = 1'b0;
         pending_qq[r]    = 1'b0;
+        pending_qqq[r]   = 1'b0;
+        early_work[r]    = 1'b0;
         low_cycles_o[r]  = 0;
         self_cycles_o[r] = 0;
       end
@@ -314,8 +318,10 @@ module pwr_checker
               rule(!ref_hold_q[r] && !sys_hold_q[r] && !upd_q, r, $sformatf(
                    "%s decided while a slot or walk holds the rank", cmd.name()));
             end
-            // Scrub reads leave the idle count running
+            // Scrub reads leave the idle count running. Work pending in the
+            // two cycles before the decision makes no exit wait for tRFC.
             if (own[r] && cmd == CmdPde) begin
+              early_work[r] = pending_qq[r] || pending_qqq[r];
               rule(cycle_i >= last_normal[r] + idle_least[r] + 4, r,
                    "PDE less than PD_IDLE + 4 cycles after a normal command");
               if (cycle_i < last_scrub[r] + longint'(cfg_i.pwr.pd_idle) + 4) pde_scrub_count_o++;
@@ -468,7 +474,8 @@ module pwr_checker
         // unit sees in two, and no low-power handshake close by rule out a
         // PDX shown for a self-refresh entry.
         if (maint_i[r].valid && maint_i[r].cmd == CmdPdx && !pdx_shown_q[r] && own[r] &&
-            prior[r] == CkeDown && pending_i[r] && pending_q[r] && pending_qq[r] && ready_i &&
+            prior[r] == CkeDown && pending_i[r] && pending_q[r] && pending_qq[r] &&
+            !early_work[r] && ready_i &&
             cfg_i.pwr.pd_en[r] && !ref_maint_i[r].valid && !sys_maint_i[r].valid &&
             !ref_hold_i[r] && !sys_hold_i[r] && cycle_i > lp_seen + 8) begin
           rule(
@@ -476,18 +483,22 @@ module pwr_checker
               "PDX for work shown %0d cycles before tXP could end inside tRFC", free_at(r) - cycle_i
               ));
         end
-        // and it is shown as soon as the wait ends
+        // and it is shown as soon as the wait ends. The unit registers the
+        // work and its request, so work from three cycles before counts.
         if (cycle_i == free_at(
                 r
-            ) && own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && ready_i &&
+            ) && own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && pending_qq[r] &&
+                pending_qqq[r] && ready_i &&
                 cfg_i.pwr.pd_en[r] && !ref_hold_i[r] && !sys_hold_i[r] &&
                 cycle_i > lp_seen + 8) begin
           rule(maint_i[r].valid && maint_i[r].cmd == CmdPdx, r,
                "no PDX shown for work as the wait after a REF ended");
         end
         pdx_shown_q[r] = maint_i[r].valid && maint_i[r].cmd == CmdPdx;
+        pending_qqq[r] = pending_qq[r];
         pending_qq[r]  = pending_q[r];
         pending_q[r]   = pending_i[r];
+        if (!pending_i[r]) early_work[r] = 1'b0;
 
         // Work held back by the wait ends the DFI low-power handshake
         if (own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && cycle_i < free_at(
