@@ -2586,7 +2586,10 @@ scrub commands are not normal commands and do not restart the idle count of
 PD_IDLE or SR_IDLE. A PDE is decided no earlier than PD_IDLE + 4 cycles after
 the last normal command of the rank, and never while a refresh or update
 slot, the init player or a commit holds the rank or has a command for it,
-the first cycle of such a hold included. When a commit changes PD_IDLE after
+the first cycle of such a hold included. Holds are announced two cycles
+ahead (section 14), so a PDE can still be decided in the cycle before a hold
+begins. The PDX that the slot then needs waits for tCKE, which T_wake of
+section 14.2 includes. When a commit changes PD_IDLE after
 that command, the smallest value in force since the command applies, because
 an entry that has become due is not withdrawn.
 The timing set also keeps tRDPDEN after a read, tWRPDEN after a write and
@@ -2608,7 +2611,9 @@ REF of rank r in cycle f.
   next rule gives.
 - On a soft rank, a PDX that only serves work of the rank waits until its
   tXP can still end before tRFC does. This holds for work that reaches the
-  rank in power-down, or in the cycle in which its PDE is decided. The PDX
+  rank in power-down, or in the cycle in which its PDE is decided. Work that
+  reaches it in the two cycles before that decision ends the entry, so its
+  PDX is shown as soon as the PDE is acknowledged. The PDX
   is shown no earlier than cycle f + N_rfc + 1 and, with the work still
   pending, in that cycle, where
 
@@ -2616,7 +2621,9 @@ REF of rank r in cycle f.
 
      N_rfc = floor((tRFC - max(tXP, 7)) / 4) - 6,   or 0 when negative
 
-  (131 cycles at DDR4-3200). Level 2 decides it at most three cycles after
+  (131 cycles at DDR4-3200). The work must have reached the rank two cycles
+  before that, because the power unit registers both the work and its
+  request. Level 2 decides it at most three cycles after
   the first cycle in which it could (section 12.3), so it is on the DFI at
   most 4 N_rfc + 21 nCK after the REF, and its tXP ends at least 3 nCK
   before tRFC. Every other command of the rank waits for tRFC anyway, so
