@@ -94,7 +94,11 @@ module vd_arb
   // The copies of the decision below and the decoded decision in vd_timing
   // load equal values. They are kept apart because the merged register would
   // carry the loads of both onto the start of the decision loop.
+  // The bank of the CAS copy is matched a cycle early instead, and is kept
+  // for the checks that read the previous decision
+  /* verilator lint_off UNUSEDSIGNAL */
   (* keep *)prev_t                  prev_cas_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   // The command of the PRE/ACT copy is read only through prev_sel_q below
   /* verilator lint_off UNUSEDSIGNAL */
   (* keep *)prev_t                  prev_pa_q;
@@ -205,9 +209,15 @@ module vd_arb
     end
   end
 
-  function automatic logic touched_at(input rank_idx_t rank, input bg_t bg, input ba_t ba);
+  // The bank of the previous PRE or ACT is matched against each slot a cycle
+  // early (see the slot matches below), so only the hit of the offer that
+  // was taken is selected here.
+  logic [Ranks-1:0][2:0] pa_taken_q;  // offer of the rank: slot 0, slot 1, maintenance
+
+  function automatic logic touched_at(input rank_idx_t rank, input bg_t bg, input ba_t ba,
+                                      input logic [2:0] bank_hit);
     return prev_sel_q.rank_touch[rank] || prev2_q.rank_touch[rank] ||
-        (prev_sel_q.bank_touch[rank] && (prev_pa_q.bg == bg) && (prev_pa_q.ba == ba)) ||
+        (prev_sel_q.bank_touch[rank] && ((bank_hit & pa_taken_q[rank]) != '0)) ||
         (prev2_q.bank_touch[rank] && (prev2_q.bg == bg) && (prev2_q.ba == ba));
   endfunction
 
@@ -321,6 +331,15 @@ module vd_arb
   maint_slot_t maint_slot_d[Ranks];
   maint_slot_t maint_slot_q[Ranks];
 
+  // Matches of each next slot against the offers of its rank in this cycle.
+  // The PRE/ACT offers are [0] and [1] for the slots and [2] for the
+  // maintenance slot, the CAS offers are the two CAS slots.
+  logic [Ranks-1:0][1:0][2:0] cas_bank_hit_d, cas_bank_hit_q;  // CAS slot on PRE/ACT bank
+  logic [Ranks-1:0][1:0][2:0] pa_bank_hit_d, pa_bank_hit_q;  // PRE/ACT slot on PRE/ACT bank
+  logic [Ranks-1:0][1:0][2:0] pa_group_hit_d, pa_group_hit_q;  // PRE/ACT slot on PRE/ACT group
+  logic [Ranks-1:0][1:0][1:0] cas_group_hit_d, cas_group_hit_q;  // CAS slot on CAS group
+  logic [Ranks-1:0][1:0][1:0] pre_bank_hit_d, pre_bank_hit_q;  // PRE/ACT slot on CAS bank
+
   function automatic slot_t pick_hard(input logic [Requestors-1:0] pick,
                                       input cand_t [Requestors-1:0] cand,
                                       input eval_t [Requestors-1:0] eval);
@@ -395,6 +414,87 @@ module vd_arb
     end
   end
 
+  // Slot matches
+  // A hard slot's fields reach the slot late through the queue pick, so each
+  // head is matched against the offers of every rank alongside the pick,
+  // and the pick then selects the matches like any other field of the head.
+  logic [Requestors-1:0][Ranks-1:0][2:0] head_pa_bank, head_pa_group;
+  logic [Requestors-1:0][Ranks-1:0][1:0] head_cas_bank, head_cas_group;
+
+  always_comb begin
+    for (int p = 0; p < Requestors; p++) begin
+      for (int r = 0; r < Ranks; r++) begin
+        for (int j = 0; j < 2; j++) begin
+          head_pa_group[p][r][j] = (hard_head[p].bg == pa_slot_q[r][j].bg);
+          head_pa_bank[p][r][j] = head_pa_group[p][r][j] && (hard_head[p].ba == pa_slot_q[r][j].ba);
+          head_cas_group[p][r][j] = (hard_head[p].bg == cas_slot_q[r][j].bg);
+          head_cas_bank[p][r][j]  = head_cas_group[p][r][j] &&
+                                    (hard_head[p].ba == cas_slot_q[r][j].ba);
+        end
+        head_pa_group[p][r][2] = (hard_head[p].bg == maint_slot_q[r].req.bg);
+        head_pa_bank[p][r][2]  = head_pa_group[p][r][2] &&
+                                 (hard_head[p].ba == maint_slot_q[r].req.ba);
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        cas_bank_hit_d[r][k]  = '0;
+        pa_bank_hit_d[r][k]   = '0;
+        pa_group_hit_d[r][k]  = '0;
+        cas_group_hit_d[r][k] = '0;
+        pre_bank_hit_d[r][k]  = '0;
+        if (cfg_i.rank_hard[r] && !scrub_i[r]) begin
+          for (int p = 0; p < Requestors; p++) begin
+            if (cas_pick[r][k][p]) begin
+              cas_bank_hit_d[r][k]  = cas_bank_hit_d[r][k] | head_pa_bank[p][r];
+              cas_group_hit_d[r][k] = cas_group_hit_d[r][k] | head_cas_group[p][r];
+            end
+            if (pa_pick[r][k][p]) begin
+              pa_bank_hit_d[r][k]  = pa_bank_hit_d[r][k] | head_pa_bank[p][r];
+              pa_group_hit_d[r][k] = pa_group_hit_d[r][k] | head_pa_group[p][r];
+              pre_bank_hit_d[r][k] = pre_bank_hit_d[r][k] | head_cas_bank[p][r];
+            end
+          end
+        end else begin
+          for (int j = 0; j < 2; j++) begin
+            cas_bank_hit_d[r][k][j]  = (soft_cas_i[r][k].bg == pa_slot_q[r][j].bg) &&
+                                       (soft_cas_i[r][k].ba == pa_slot_q[r][j].ba);
+            pa_group_hit_d[r][k][j] = (soft_pa_i[r][k].bg == pa_slot_q[r][j].bg);
+            pa_bank_hit_d[r][k][j]   = pa_group_hit_d[r][k][j] &&
+                                       (soft_pa_i[r][k].ba == pa_slot_q[r][j].ba);
+            cas_group_hit_d[r][k][j] = (soft_cas_i[r][k].bg == cas_slot_q[r][j].bg);
+            pre_bank_hit_d[r][k][j]  = (soft_pa_i[r][k].bg == cas_slot_q[r][j].bg) &&
+                                       (soft_pa_i[r][k].ba == cas_slot_q[r][j].ba);
+          end
+          cas_bank_hit_d[r][k][2] = (soft_cas_i[r][k].bg == maint_slot_q[r].req.bg) &&
+                                    (soft_cas_i[r][k].ba == maint_slot_q[r].req.ba);
+          pa_group_hit_d[r][k][2] = (soft_pa_i[r][k].bg == maint_slot_q[r].req.bg);
+          pa_bank_hit_d[r][k][2]  = pa_group_hit_d[r][k][2] &&
+                                    (soft_pa_i[r][k].ba == maint_slot_q[r].req.ba);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cas_bank_hit_q  <= '0;
+      pa_bank_hit_q   <= '0;
+      pa_group_hit_q  <= '0;
+      cas_group_hit_q <= '0;
+      pre_bank_hit_q  <= '0;
+    end else begin
+      cas_bank_hit_q  <= cas_bank_hit_d;
+      pa_bank_hit_q   <= pa_bank_hit_d;
+      pa_group_hit_q  <= pa_group_hit_d;
+      cas_group_hit_q <= cas_group_hit_d;
+      pre_bank_hit_q  <= pre_bank_hit_d;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int r = 0; r < Ranks; r++) begin
@@ -452,6 +552,19 @@ module vd_arb
   assign prev_pa_here  = prev_sel_q.pa_here;
   assign prev_act_here = prev_sel_q.act_here;
 
+  // ACT-to-ACT wait of the previous ACT by bank group, selected once by its
+  // phase for every slot
+  phase_num_t [1:0] act_effect;
+
+  always_comb begin
+    act_effect = '0;
+    for (int q = 0; q < NumPhases; q++) begin
+      for (int g = 0; g < 2; g++) begin
+        act_effect[g] = act_effect[g] | (prev_sel_q.pa_phase[q] ? effect.act_act[g][q] : '0);
+      end
+    end
+  end
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       logic        live    [2];
@@ -472,10 +585,11 @@ module vd_arb
                   ((slot.src == SrcHard) ? (prev_cas_q.id == slot.id) :
                    (prev_cas_here[r] && (prev_cas_q.cmd == slot.cmd) &&
                     same_line_q[r][k][prev_alt_q[r]]));
-        touched = touched_at(rank_idx_t'(r), slot.bg, slot.ba);
+        touched = touched_at(rank_idx_t'(r), slot.bg, slot.ba, cas_bank_hit_q[r][k]);
         live[k] = slot.valid && !issued && !touched;
 
-        effect_phase = prev_cas_here[r] ? prev_sel_q.cas_cas[prev_cas_q.bg==slot.bg][wr] : '0;
+        effect_phase = prev_cas_here[r] ?
+            prev_sel_q.cas_cas[cas_group_hit_q[r][k][prev_alt_q[r]]][wr] : '0;
         bus_phase = bus[last_rank!=rank_idx_t'(r)][wr];
         follow_phase = bus[1][wr];
 
@@ -502,18 +616,14 @@ module vd_arb
         bg_t bg;
         ba_t ba;
 
-        bg        = pa_slot_q[r][k].bg;
-        ba        = pa_slot_q[r][k].ba;
-        act       = (pa_slot_q[r][k].cmd == CmdAct);
-        touched   = touched_at(rank_idx_t'(r), bg, ba);
+        bg = pa_slot_q[r][k].bg;
+        ba = pa_slot_q[r][k].ba;
+        act = (pa_slot_q[r][k].cmd == CmdAct);
+        touched = touched_at(rank_idx_t'(r), bg, ba, pa_bank_hit_q[r][k]);
 
-        act_phase = '0;
-        for (int q = 0; q < NumPhases; q++) begin
-          if (act && prev_act_here[r] && prev_sel_q.pa_phase[q]) begin
-            act_phase = effect.act_act[prev_pa_q.bg==bg][q];
-          end
-        end
-        pre_phase = (!act && prev_cas_here[r] && (prev_cas_q.bg == bg) && (prev_cas_q.ba == ba)) ?
+        act_phase = (act && prev_act_here[r]) ?
+            act_effect[(pa_group_hit_q[r][k]&pa_taken_q[r])!='0] : '0;
+        pre_phase = (!act && prev_cas_here[r] && pre_bank_hit_q[r][k][prev_alt_q[r]]) ?
                     prev_sel_q.cas_pre : '0;
 
         pa_legal[k] = (prev_act_here[r] ? pa_slot_q[r][k].eval.mask_act :
@@ -546,8 +656,12 @@ module vd_arb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       prev_alt_q <= '0;
+      pa_taken_q <= '0;
     end else begin
       prev_alt_q <= cas_alt;
+      for (int r = 0; r < Ranks; r++) begin
+        pa_taken_q[r] <= {pa_maint[r], !pa_maint[r] && pa_alt[r], !pa_maint[r] && !pa_alt[r]};
+      end
     end
   end
 
