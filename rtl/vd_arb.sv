@@ -190,8 +190,6 @@ module vd_arb
   typedef struct packed {
     logic [Ranks-1:0] rank_touch;
     logic [Ranks-1:0] bank_touch;
-    bg_t              bg;
-    ba_t              ba;
   } prev2_t;
 
   prev2_t prev2_q;
@@ -200,12 +198,7 @@ module vd_arb
     if (!rst_ni) begin
       prev2_q <= '0;
     end else begin
-      prev2_q <= '{
-          rank_touch: prev_sel_q.rank_touch,
-          bank_touch: prev_sel_q.bank_touch,
-          bg: prev_pa_q.bg,
-          ba: prev_pa_q.ba
-      };
+      prev2_q <= '{rank_touch: prev_sel_q.rank_touch, bank_touch: prev_sel_q.bank_touch};
     end
   end
 
@@ -214,11 +207,11 @@ module vd_arb
   // was taken is selected here.
   logic [Ranks-1:0][2:0] pa_taken_q;  // offer of the rank: slot 0, slot 1, maintenance
 
-  function automatic logic touched_at(input rank_idx_t rank, input bg_t bg, input ba_t ba,
-                                      input logic [2:0] bank_hit);
+  // bank_hit[3]: same bank as the PRE/ACT decision before the previous one
+  function automatic logic touched_at(input rank_idx_t rank, input logic [3:0] bank_hit);
     return prev_sel_q.rank_touch[rank] || prev2_q.rank_touch[rank] ||
-        (prev_sel_q.bank_touch[rank] && ((bank_hit & pa_taken_q[rank]) != '0)) ||
-        (prev2_q.bank_touch[rank] && (prev2_q.bg == bg) && (prev2_q.ba == ba));
+        (prev_sel_q.bank_touch[rank] && ((bank_hit[2:0] & pa_taken_q[rank]) != '0)) ||
+        (prev2_q.bank_touch[rank] && bank_hit[3]);
   endfunction
 
   // A head may still show the command that issued last cycle, so it is
@@ -333,9 +326,11 @@ module vd_arb
 
   // Matches of each next slot against the offers of its rank in this cycle.
   // The PRE/ACT offers are [0] and [1] for the slots and [2] for the
-  // maintenance slot, the CAS offers are the two CAS slots.
-  logic [Ranks-1:0][1:0][2:0] cas_bank_hit_d, cas_bank_hit_q;  // CAS slot on PRE/ACT bank
-  logic [Ranks-1:0][1:0][2:0] pa_bank_hit_d, pa_bank_hit_q;  // PRE/ACT slot on PRE/ACT bank
+  // maintenance slot, the CAS offers are the two CAS slots. Bank hit [3] is
+  // the PRE/ACT decision of the previous cycle, which is the one before the
+  // previous decision when the slot is read.
+  logic [Ranks-1:0][1:0][3:0] cas_bank_hit_d, cas_bank_hit_q;  // CAS slot on PRE/ACT bank
+  logic [Ranks-1:0][1:0][3:0] pa_bank_hit_d, pa_bank_hit_q;  // PRE/ACT slot on PRE/ACT bank
   logic [Ranks-1:0][1:0][2:0] pa_group_hit_d, pa_group_hit_q;  // PRE/ACT slot on PRE/ACT group
   logic [Ranks-1:0][1:0][1:0] cas_group_hit_d, cas_group_hit_q;  // CAS slot on CAS group
   logic [Ranks-1:0][1:0][1:0] pre_bank_hit_d, pre_bank_hit_q;  // PRE/ACT slot on CAS bank
@@ -418,7 +413,8 @@ module vd_arb
   // A hard slot's fields reach the slot late through the queue pick, so each
   // head is matched against the offers of every rank alongside the pick,
   // and the pick then selects the matches like any other field of the head.
-  logic [Requestors-1:0][Ranks-1:0][2:0] head_pa_bank, head_pa_group;
+  logic [Requestors-1:0][Ranks-1:0][3:0] head_pa_bank;
+  logic [Requestors-1:0][Ranks-1:0][2:0] head_pa_group;
   logic [Requestors-1:0][Ranks-1:0][1:0] head_cas_bank, head_cas_group;
 
   always_comb begin
@@ -434,6 +430,8 @@ module vd_arb
         head_pa_group[p][r][2] = (hard_head[p].bg == maint_slot_q[r].req.bg);
         head_pa_bank[p][r][2]  = head_pa_group[p][r][2] &&
                                  (hard_head[p].ba == maint_slot_q[r].req.ba);
+        head_pa_bank[p][r][3]  = (hard_head[p].bg == prev_pa_q.bg) &&
+                                 (hard_head[p].ba == prev_pa_q.ba);
       end
     end
   end
@@ -474,6 +472,10 @@ module vd_arb
           pa_group_hit_d[r][k][2] = (soft_pa_i[r][k].bg == maint_slot_q[r].req.bg);
           pa_bank_hit_d[r][k][2]  = pa_group_hit_d[r][k][2] &&
                                     (soft_pa_i[r][k].ba == maint_slot_q[r].req.ba);
+          cas_bank_hit_d[r][k][3] = (soft_cas_i[r][k].bg == prev_pa_q.bg) &&
+                                    (soft_cas_i[r][k].ba == prev_pa_q.ba);
+          pa_bank_hit_d[r][k][3]  = (soft_pa_i[r][k].bg == prev_pa_q.bg) &&
+                                    (soft_pa_i[r][k].ba == prev_pa_q.ba);
         end
       end
     end
@@ -575,7 +577,10 @@ module vd_arb
 
       // CAS slots
       for (int k = 0; k < 2; k++) begin
+        // The bank of the slot is read only through the slot matches
+        /* verilator lint_off UNUSEDSIGNAL */
         slot_t slot;
+        /* verilator lint_on UNUSEDSIGNAL */
         logic wr, issued, touched;
         phase_num_t effect_phase, bus_phase, follow_phase;
 
@@ -585,7 +590,7 @@ module vd_arb
                   ((slot.src == SrcHard) ? (prev_cas_q.id == slot.id) :
                    (prev_cas_here[r] && (prev_cas_q.cmd == slot.cmd) &&
                     same_line_q[r][k][prev_alt_q[r]]));
-        touched = touched_at(rank_idx_t'(r), slot.bg, slot.ba, cas_bank_hit_q[r][k]);
+        touched = touched_at(rank_idx_t'(r), cas_bank_hit_q[r][k]);
         live[k] = slot.valid && !issued && !touched;
 
         effect_phase = prev_cas_here[r] ?
@@ -613,13 +618,9 @@ module vd_arb
       for (int k = 0; k < 2; k++) begin
         logic act, touched;
         phase_num_t act_phase, pre_phase;
-        bg_t bg;
-        ba_t ba;
 
-        bg = pa_slot_q[r][k].bg;
-        ba = pa_slot_q[r][k].ba;
         act = (pa_slot_q[r][k].cmd == CmdAct);
-        touched = touched_at(rank_idx_t'(r), bg, ba, pa_bank_hit_q[r][k]);
+        touched = touched_at(rank_idx_t'(r), pa_bank_hit_q[r][k]);
 
         act_phase = (act && prev_act_here[r]) ?
             act_effect[(pa_group_hit_q[r][k]&pa_taken_q[r])!='0] : '0;
