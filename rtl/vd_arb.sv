@@ -567,6 +567,9 @@ module vd_arb
     end
   end
 
+  // CAS slots that survive the drop rule, for the open-bank check
+  logic [Ranks-1:0][1:0] cas_live;
+
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
       logic        live    [2];
@@ -592,6 +595,7 @@ module vd_arb
                     same_line_q[r][k][prev_alt_q[r]]));
         touched = touched_at(rank_idx_t'(r), cas_bank_hit_q[r][k]);
         live[k] = slot.valid && !issued && !touched;
+        cas_live[r][k] = live[k];
 
         effect_phase = prev_cas_here[r] ?
             prev_sel_q.cas_cas[cas_group_hit_q[r][k][prev_alt_q[r]]][wr] : '0;
@@ -883,6 +887,19 @@ module vd_arb
                      (prev_cas_q.src == SrcHard) && (cas_id == prev_cas_q.id);
     pa_again       = prev_pa_q.valid && (pa_issue.src == SrcHard) && (prev_pa_q.src == SrcHard) &&
                      (pa_id == prev_pa_q.id);
+  end
+
+  // Level 2 counts a live CAS as usable, so a CAS to a closed bank would
+  // keep its rank's turn without ever issuing and hold off the hard ranks.
+  // Every source offers a CAS only to a bank open in its own view, and the
+  // drop rule covers the two decisions that view may lag.
+  for (genvar r = 0; r < Ranks; r++) begin : g_cas_open
+    for (genvar k = 0; k < 2; k++) begin : g_slot
+      `VD_ASSERT(
+          a_cas_open,
+          cas_live[r][k] |-> u_timing.u_state.open_q[r][{cas_slot_q[r][k].bg, cas_slot_q[r][k].ba}],
+          clk_i, rst_ni)
+    end
   end
 
   `VD_ASSERT(a_one_command_per_phase,
