@@ -118,28 +118,27 @@ failing test shows.
        DDR4-3200, R = 4, M = 2) can be argued by hand but is not proved, so
        the present term is kept.
    * - Soft CAS to a closed bank
-     - Level 2 counts a soft CAS candidate whose bank is closed as a
-       usable CAS of its rank, so that rank takes the CAS turn and keeps it
-       while the candidate can never issue. While the rank in turn cannot
-       follow the last burst, the other ranks are served by the follow rule
-       and the turn stays, so a hard CAS whose data cannot start within the
-       current cycle is passed over again and again by another hard rank
-       that can. The rank holds (tXP, tRFC, tXS and the like) are already
-       kept from level 2 for this reason, and a closed bank is not. In a
-       directed simulation of the formal harness from reset, which is not
-       part of the repository, with rank 3 offering CAS candidates to banks
-       it never opens, ``p_cas_bound`` failed within 100 cycles of reset
-       and a hard requestor's wait reached the 63-cycle top of its counter,
-       against the 42-cycle limit (five seeds). With soft CAS candidates
-       only to open banks the longest wait in 20,000 cycles was 16 to 17
-       cycles over the same seeds, and with no soft candidates 11 (one
-       seed). Isolation of the hard ranks thus rests on the soft scheduler
-       never offering a CAS to a closed bank, which no check of vd_soft
-       states. With that rule assumed in the formal harness
-       (``VD_SOFT_OPEN_CAS``) the wait proof of rank 3 soft holds unbounded
-       (``open_serve``, ``open_ind``). The fix belongs to vd_arb (drop such
-       a candidate before level 2, as a held rank is dropped), or vd_soft
-       must be shown to keep the rule.
+     - Level 2 counts a CAS candidate whose bank is closed as a usable CAS
+       of its rank, so that rank would take the CAS turn and keep it while
+       the candidate can never issue, and a hard CAS whose data cannot start
+       within the current cycle could be passed over again and again by
+       another hard rank that can follow. The rank holds (tXP, tRFC, tXS
+       and the like) are kept from level 2 for this reason, and a closed
+       bank is not. No source offers such a CAS: vd_soft and the scrubber
+       offer a CAS only for a line whose row is open in their view, the
+       hard front end only after the ACT of its request, and the drop rule
+       covers the two decisions that those views may lag. The assertion
+       ``a_cas_open`` of vd_arb checks in every simulation that each CAS
+       slot that survives the drop rule names an open bank. Isolation of the
+       hard ranks therefore rests on this rule of the sources, which the
+       proofs assume (``VD_SOFT_OPEN_CAS``) rather than prove. With free
+       soft candidates the formal harness fails ``p_cas_bound`` from reset:
+       in a directed simulation of the harness, outside the repository,
+       with rank 3 offering CAS candidates to banks it never opens, a hard
+       requestor's wait reached the 63-cycle top of its counter against the
+       42-cycle limit within 100 cycles (five seeds). Dropping such a
+       candidate in vd_arb before level 2 would make the bound independent
+       of the sources, and was not done in this version.
    * - Wait proof with a soft rank
      - ``make formal-induction`` proves ``p_cas_bound`` with no depth limit
        for four hard ranks, and for rank 3 soft only under the rule that a
