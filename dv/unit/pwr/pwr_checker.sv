@@ -488,9 +488,8 @@ module pwr_checker
         if (cycle_i == free_at(
                 r
             ) && own[r] && prior[r] == CkeDown && pending_i[r] && pending_q[r] && pending_qq[r] &&
-                pending_qqq[r] && ready_i &&
-                cfg_i.pwr.pd_en[r] && !ref_hold_i[r] && !sys_hold_i[r] &&
-                cycle_i > lp_seen + 8) begin
+                pending_qqq[r] && ready_i && cfg_i.pwr.pd_en[r] && !ref_hold_i[r] &&
+                !sys_hold_i[r] && cycle_i > lp_seen + 8) begin
           rule(maint_i[r].valid && maint_i[r].cmd == CmdPdx, r,
                "no PDX shown for work as the wait after a REF ended");
         end
