@@ -27,31 +27,34 @@ The table lists the tests that fail on this version.
      - Reason
    * - ``target3_burst`` seed 1, full build and BUILD=min
      - Target 3 is missed under this idle pattern, a 1 KiB burst per soft
-       port every 352 cycles. CKE-low residency of rank 3 is 74.5 % in
-       the full build and 71.2 % in BUILD=min against 85 %, with no
+       port every 352 cycles. CKE-low residency of rank 3 is 74.7 % in
+       the full build and 71.3 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst SEED=1``). The map of the test places the 16 lines
        of a burst in one bank, so a pair of bursts needs 40 to 83 awake
        cycles by the device timing alone, about 65 of 352 on average, which
        caps the residency near 81.5 % (section 13 of the specification).
-       The full build also loses time to the write drain at WR_HIGH 16,
-       which holds a read burst behind a write burst. In BUILD=min two write
-       bursts to two rows of one bank still take a PRE and ACT per line, up
-       to 554 cycles per pair.
    * - ``target3_burst_bg`` seed 1, full build and BUILD=min
      - The same burst pattern on a soft map that spreads consecutive lines
-       over the four bank groups. CKE-low residency of rank 3 is 77.1 % in
-       the full build and 70.0 % in BUILD=min against 85 %, with no
+       over the four bank groups. CKE-low residency of rank 3 is 77.7 % in
+       the full build and 72.4 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst_bg SEED=1``). Section 13 of the specification
-       gives the awake-time budget of a period on this map, 211 nCK at
-       85 %. The pool serves a write burst and a read burst of the two
-       ports in turn at WR_HIGH 16 and pairs CAS commands of one bank group
-       at tCCD_L, and BUILD=min opens one bank at a time. A change of the
-       intake order reached 81.1 % and 78.4 % but was taken back after its
-       review (design review, section 9). The losses it left were the
-       one-port write buffer of the AXI port, whose WR data fetch delays
-       the store of a burst's last lines, and the refresh slots with ZQCS.
+       gives the awake-time budget of a period on this map (203 to 225 nCK
+       against 211 nCK allowed) and where the time goes. Power-down entry
+       follows the last CAS by exactly tRDPDEN or tWRPDEN, and the loss is
+       in the span of the CAS commands: the pool takes the two ports' lines
+       in turn, so bursts that start in one bank group pair their CAS
+       commands at tCCD_L, the write drain holds a write burst behind a read
+       burst of the other port, and BUILD=min serves each rank in arrival
+       order. Two changes of the soft intake order were tried. The first
+       reached 81.1 % and 78.4 % and was taken back after its review
+       (design review, section 9). The second reached 79.9 % and 77.5 %,
+       cost target 4 three points and put failing paths into the intake of
+       vd_soft (-175.3 ps alone), so only its BUILD=min PRE/ACT look-ahead
+       and its write line placement in the AXI port were kept (design
+       review, section 10). The best figures measured are therefore 81.1 %
+       in the full build and 78.4 % in BUILD=min, with the first change.
    * - ``soft_serve`` (``make formal-induction``)
      - The service lemma of the wait proof with rank 3 soft fails its
        induction step at k 22, and its base case holds to depth 22. The
@@ -183,6 +186,17 @@ failing test shows.
        ``unit_dp`` but is not reached in a top-level run. The maintenance
        monitor learns of a lost scrub read from the test rather than working
        it out itself.
+   * - Work in the PDE decision cycle
+     - Section 14.4 makes a power-down exit for work wait for tRFC when the
+       work reaches the rank in power-down or in the cycle in which its PDE
+       is decided. ``unit_pwr`` seeds 1 to 3 never bring work in exactly
+       that cycle, and a copy of the power unit that skipped the wait there
+       passed them, so that clause has no directed case.
+   * - ``target3_idle`` in BUILD=min
+     - The test is listed for the full build only. In BUILD=min it measures
+       84.8 % residency, but its soft ports are busy 13.8 % of the cycles,
+       over the 10 % of its own idle pattern, so the pattern is not met
+       there. ``target3_single`` covers BUILD=min.
    * - tREFPDEN
      - The timing set holds no tREFPDEN. The power unit keeps a PDE three
        cycles after its rank's REF, and the device model checks 2 nCK.
