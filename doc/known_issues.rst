@@ -6,13 +6,13 @@ Known issues
 ============
 
 Version 1.0 has every feature of the requirements and no known data
-corruption or hang. It is not yet a release, because target 3 is missed under 1 KiB bursts in
-both builds (``target3_burst``, ``target3_burst_bg``) and the whole
-controller misses 400 MHz in synthesis. The items below are the tests that fail,
-the targets that are missed and the weaknesses found by review or by probes,
-each with its reason. A failing test stays in the regression, marked
-``xfail`` in its list, and does not stop CI. Figures name the make target
-that measured them.
+corruption or hang. ``make synth`` of the eight-port controller and ``make
+pnr`` of the four-port build pass on this revision. Target 3 is missed under
+1 KiB bursts in both builds (``target3_burst``, ``target3_burst_bg``). The
+items below are the tests that fail, the targets that are missed and the
+weaknesses found by review or by probes, each with its reason. A failing
+test stays in the regression, marked ``xfail`` in its list, and does not
+stop CI. Figures name the make target that measured them.
 
 1.1 Failing tests
 -----------------
@@ -75,24 +75,6 @@ The table lists the requirements' figures that are not met.
 
    * - Target
      - Status
-   * - 400 MHz, whole controller
-     - Missed. ``make synth`` of the eight-port controller on this revision
-       reports WNS -169.3 ps at ideal clocks with 643 failing endpoints, and
-       +21.6 ps by the layout estimate (824,643 cells, 169,981 um2). The
-       issue stage took the decision paths into vd_hcmd, vd_ref, vd_pwr's
-       tXSDLL count and vd_dfi, the maintenance slots of vd_arb and the
-       read side of the AXI ports off the failing list, and each rank's
-       offer is now built ahead of the grant, which cleared the issue
-       register copies (-203.7 ps before) and the decoded decision of
-       vd_timing (-196.8 ps before). Three paths still fail: the pool order
-       of vd_soft, which decodes its issue register copy into its order
-       matrix (-169.3 ps, 626 endpoints), the DFI low-power state of vd_pwr
-       behind vd_ref's exit request (-87.8 ps, 2 endpoints), and the PRE/ACT
-       candidate evaluation of vd_arb through the level 3 pick (-55.4 ps, 15
-       endpoints). vd_arb with vd_timing alone reports -9.7 ps at ideal
-       clocks and +14.1 ps by the estimate (``make synth SYN_TOP=vd_arb
-       SYN_SDC=syn/vd_arb.sdc``). The ideal-clock figure moves by up to
-       100 ps between runs on paths that did not change.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
@@ -213,6 +195,14 @@ failing test shows.
        this form of the hazard. The form that BUILD=min can meet, a PREA
        with no older line in the pool, has a case of its own in
        ``unit_soft`` in both builds.
+   * - Timing margin
+     - ``make synth`` of the eight-port controller meets 2.5 ns by +59.2 ps
+       at ideal clocks and by +8.8 ps by the layout estimate. The estimate
+       is set by the path from the bank counters of vd_timing (about 80
+       loads) through the evaluation of a hard head and the level 3 pick
+       into the PRE/ACT slot of vd_arb. A kept copy of the counters for the
+       tRCD compares added 448 flip-flops and gained 1.5 ps, so it was not
+       kept.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
