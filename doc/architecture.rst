@@ -196,7 +196,14 @@ the arbitration and a select. The stages are:
    CAS to another bank of the same rank is never dropped. A soft candidate is
    known by its tag, which is compared with the tags of the rank's two slots
    while the slots load. The decision cycle only selects that result by the
-   slot the rank's previous CAS came from.
+   slot the rank's previous CAS came from. The bank tests work the same way:
+   while a slot loads, its bank is compared with the bank of every command
+   its rank offers in that cycle (both PRE/ACT slots, the maintenance slot
+   and both CAS slots) and with the PRE/ACT bank of the decision being
+   made, and the matches are registered. The drop rule, the ACT-to-ACT
+   group term and the CAS-to-PRE bank term then select a registered match
+   by the one-hot grant of the previous decision instead of comparing its
+   decoded bank.
 
 4.1 Issue stage
 ---------------
