@@ -199,8 +199,9 @@ the arbitration and a select. The stages are:
    slot the rank's previous CAS came from. The bank tests work the same way:
    while a slot loads, its bank is compared with the bank of every command
    its rank offers in that cycle (both PRE/ACT slots, the maintenance slot
-   and both CAS slots) and with the PRE/ACT bank of the decision being
-   made, and the matches are registered. The drop rule, the ACT-to-ACT
+   and both CAS slots) and with the PRE/ACT bank of the previous decision,
+   which is the decision before last when the slot is read, and the matches
+   are registered. The drop rule, the ACT-to-ACT
    group term and the CAS-to-PRE bank term then select a registered match
    by the one-hot grant of the previous decision instead of comparing its
    decoded bank.
