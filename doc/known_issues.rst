@@ -149,8 +149,8 @@ failing test shows.
        8-bit time stamps that wrap after 48 cycles, so an induction cannot
        prove them as written. It would need saturating ages per constraint,
        tied to the counters of vd_timing by invariants. The service lemmas
-       (``wait_serve`` and ``open_serve``, k 22, 1,032 s and 784 s of wall
-       time at a load average of 6 to 21) are over the CI budget, so ``make
+       (``wait_serve`` and ``open_serve``, k 22, 1,465 s and 1,264 s of
+       wall time at a load average of 12 to 43) are over the CI budget, so ``make
        formal`` proves ``p_cas_bound`` only from the lemma of four hard
        ranks (``wait_ind``), and the lemmas run in ``make
        formal-induction``.
