@@ -443,29 +443,35 @@ module tb_axi_port;
     endcase
 
     plan_beats(b);
-    if (write) begin
-      foreach (b.beats[n]) begin
-        data_t data;
-        strb_t strb;
-        for (int w = 0; w < AxiDataWidth / 32; w++) data[w*32+:32] = rnd32();
-        strb = '0;
-        pick = rnd(100);
-        for (int lane = b.beats[n].low; lane <= b.beats[n].high; lane++) begin
-          strb[lane] = (pick < 75) ? 1'b1 : (pick < 95) ? chance(70) : chance(5);
-        end
-        b.wdata.push_back(data);
-        b.wstrb.push_back(strb);
-      end
-    end
+    if (write) fill_write_beats(b, 75, 95, 70, 5);
     plan_segments(b);
     return b;
+  endfunction
+
+  // Random data on every beat. A beat takes all its lanes below full_pct,
+  // each lane at lane_pct below some_pct, and each lane at rare_pct above.
+  function automatic void fill_write_beats(burst_c b, int unsigned full_pct, int unsigned some_pct,
+                                           int unsigned lane_pct, int unsigned rare_pct);
+    foreach (b.beats[n]) begin
+      data_t       data;
+      strb_t       strb;
+      int unsigned pick;
+      for (int w = 0; w < AxiDataWidth / 32; w++) data[w*32+:32] = rnd32();
+      strb = '0;
+      pick = rnd(100);
+      for (int lane = b.beats[n].low; lane <= b.beats[n].high; lane++) begin
+        strb[lane] = (pick < full_pct) ?
+            1'b1 : (pick < some_pct) ? chance(lane_pct) : chance(rare_pct);
+      end
+      b.wdata.push_back(data);
+      b.wstrb.push_back(strb);
+    end
   endfunction
 
   // Full and half width INCR writes whose lines complete in a few beats, with
   // partial strobes on some beats
   function automatic burst_c new_bypass_burst();
-    burst_c      b;
-    int unsigned pick;
+    burst_c b;
     b       = new();
     b.write = 1'b1;
     b.id    = id_t'(rnd(NumIds));
@@ -482,18 +488,7 @@ module tb_axi_port;
     if (chance(20)) b.addr = b.addr + addr_t'(32);
 
     plan_beats(b);
-    foreach (b.beats[n]) begin
-      data_t data;
-      strb_t strb;
-      for (int w = 0; w < AxiDataWidth / 32; w++) data[w*32+:32] = rnd32();
-      strb = '0;
-      pick = rnd(100);
-      for (int lane = b.beats[n].low; lane <= b.beats[n].high; lane++) begin
-        strb[lane] = (pick < 70) ? 1'b1 : (pick < 90) ? chance(50) : chance(10);
-      end
-      b.wdata.push_back(data);
-      b.wstrb.push_back(strb);
-    end
+    fill_write_beats(b, 70, 90, 50, 10);
     plan_segments(b);
     return b;
   endfunction
