@@ -126,6 +126,8 @@ module vd_init
   logic        [NumRanks-1:0] mask_d;
   logic        [NumRanks-1:0] up_q;
   logic        [NumRanks-1:0] up_d;
+  logic        [NumRanks-1:0] wake_q;
+  logic        [NumRanks-1:0] wake_d;
   cmd_e                       cmd_q;
   cmd_e                       cmd_d;
   logic        [MrsWidth-1:0] value_q;
@@ -174,6 +176,7 @@ module vd_init
     count_d    = count_q;
     mask_d     = mask_q & ~acked;
     up_d       = up_q;
+    wake_d     = wake_q;
     cmd_d      = cmd_q;
     value_d    = value_q;
     busy_d     = busy_q;
@@ -282,7 +285,7 @@ module vd_init
           cmd_d   = CmdPrea;
         end else begin
           state_d = InitWake;
-          mask_d  = used_i & ~up_q;
+          wake_d  = used_i & ~up_q;
           cmd_d   = CmdPdx;
         end
       end
@@ -326,7 +329,7 @@ module vd_init
             cmd_d   = CmdSrx;
           end else begin
             state_d = InitWake;
-            mask_d  = used_i & ~up_q;
+            wake_d  = used_i & ~up_q;
             cmd_d   = CmdPdx;
           end
         end
@@ -335,18 +338,23 @@ module vd_init
       InitHandSrx: begin
         if (mask_q == '0) begin
           state_d = InitWake;
-          mask_d  = used_i & ~up_q;
+          wake_d  = used_i & ~up_q;
           cmd_d   = CmdPdx;
         end
       end
 
       // A rank that the configuration uses and the table left with CKE low
-      // would hold its traffic for ever, so it is woken here.
+      // would hold its traffic for ever, so it is woken here. Only the lowest
+      // rank still asleep is offered, and the next one follows its acknowledge,
+      // because the arbiter would otherwise pick the order.
       InitWake: begin
-        if (mask_q == '0) begin
+        if (mask_q == '0 && wake_q == '0) begin
           state_d = InitIdle;
           busy_d  = 1'b0;
           done_d  = 1'b1;
+        end else if (mask_d == '0) begin
+          mask_d = wake_q & ~(wake_q - NumRanks'(1));
+          wake_d = wake_q & (wake_q - NumRanks'(1));
         end
       end
 
@@ -363,6 +371,7 @@ module vd_init
       count_q    <= '0;
       mask_q     <= '0;
       up_q       <= '0;
+      wake_q     <= '0;
       cmd_q      <= CmdNop;
       value_q    <= '0;
       busy_q     <= 1'b0;
@@ -380,6 +389,7 @@ module vd_init
       count_q    <= count_d;
       mask_q     <= mask_d;
       up_q       <= up_d;
+      wake_q     <= wake_d;
       cmd_q      <= cmd_d;
       value_q    <= value_d;
       busy_q     <= busy_d;
@@ -436,6 +446,10 @@ module vd_init
   `VD_ASSERT(a_no_command_in_ack, ack_q |-> mask_q == '0, clk_i, rst_ni)
   `VD_ASSERT(a_ack_on_request, $rose(ack_q) |-> master_q, clk_i, rst_ni)
   `VD_ASSERT(a_done_sticky, done_q |=> done_q, clk_i, rst_ni)
+  `VD_ASSERT(a_wake_one_rank, state_q == InitWake |-> $onehot0(mask_q), clk_i, rst_ni)
+  `VD_ASSERT(a_wake_in_order, mask_q != '0 |-> (wake_q & (mask_q - NumRanks'(1))) == '0, clk_i,
+             rst_ni)
+  `VD_ASSERT(a_wake_only_at_end, wake_q != '0 |-> state_q == InitWake, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_reset_n_known, dram_reset_n_o, clk_i, rst_ni)
 
