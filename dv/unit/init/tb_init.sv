@@ -203,6 +203,8 @@ module tb_init;
   logic   [NumRanks-1:0] cke_up;
   logic   [NumRanks-1:0] table_up;
   logic   [NumRanks-1:0] woken;
+  logic   [NumRanks-1:0] wake_open;
+  int                    wake_order        [$];
   logic   [NumRanks-1:0] in_self;
   logic   [NumRanks-1:0] closed;
   longint                last_cmd;
@@ -268,6 +270,7 @@ module tb_init;
     if (!rst_n) begin
       cke_up            = '0;
       woken             = '0;
+      wake_open         = '0;
       in_self           = '0;
       closed            = '1;
       last_cmd          = -1000;
@@ -327,6 +330,19 @@ module tb_init;
         next_step();
       end
 
+      // Wake requests, one rank at a time, each after the previous PDX was
+      // decided
+      if (table_over) begin
+        for (int r = 0; r < NumRanks; r++) begin
+          if (maint[r].valid && maint[r].cmd == CmdPdx) begin
+            if ((wake_open & ~(NumRanks'(1) << r)) != '0) begin
+              fail($sformatf("PDX to rank %0d offered while ranks %b wait", r, wake_open));
+            end
+            wake_open[r] = 1'b1;
+          end
+        end
+      end
+
       // Commands
       if (issue.valid) begin
         int r;
@@ -380,7 +396,12 @@ module tb_init;
           if (master_expected && (handoffs == 0 || phymstr_ack || in_self != '0)) begin
             fail($sformatf("PDX to rank %0d before the handoff has ended", r));
           end
-          woken[r] = 1'b1;
+          if ((woken >> (r + 1)) != '0) begin
+            fail($sformatf("PDX to rank %0d after the wake of ranks %b", r, woken));
+          end
+          woken[r]     = 1'b1;
+          wake_open[r] = 1'b0;
+          wake_order.push_back(r);
         end else begin
           // Handoff: PREA, SRE and SRX to the ranks with CKE up
           if (!(issue.cmd inside {CmdPrea, CmdSre, CmdSrx})) begin
@@ -453,6 +474,33 @@ module tb_init;
     end
   endfunction
 
+  // Power-up of the ranks in up alone, with the mode register values of the
+  // DDR4-3200 table, so that every other used rank is left for the wake
+  function automatic void load_wake(input logic [NumRanks-1:0] up);
+    logic [31:0]       ranks;
+    logic [ 1:0][31:0] entries[$];
+    ranks = 32'(up) << 4;
+    entries.push_back({32'(OpReset), 32'd0});
+    entries.push_back({32'(OpWait), 32'd20});
+    entries.push_back({32'h100 | 32'(OpReset), 32'd0});
+    entries.push_back({32'(OpWait), 32'd50});
+    entries.push_back({ranks | 32'(OpCke), 32'd0});
+
+    // MR3, MR6, MR5, MR4, MR2, MR1 and MR0
+    for (int e = 5; e <= 11; e++) begin
+      entries.push_back({(InitTable[e][0] & ~32'h0000_00F0) | ranks, InitTable[e][1]});
+    end
+
+    entries.push_back({ranks | 32'(OpZqcl), 32'd0});
+    entries.push_back({32'(OpWait), 32'd300});
+    entries.push_back({32'(OpEnd), 32'd0});
+    foreach (words[w]) words[w] = $urandom;
+    foreach (entries[e]) begin
+      words[2*e]   = entries[e][1];
+      words[2*e+1] = entries[e][0];
+    end
+  endfunction
+
   // Reset, CKE on some ranks and random commands to those ranks. Reserved
   // bits are random, and the table ends early or runs to its last entry.
   function automatic void load_random(output logic [NumRanks-1:0] up);
@@ -502,8 +550,9 @@ module tb_init;
   longint      total_cycles = 0;
   int          wakes = 0;
 
+  // A negative used_ranks draws the used ranks at random
   task automatic play(input string name, input logic [NumRanks-1:0] up, input bit master,
-                      input bit self);
+                      input bit self, input int used_ranks = -1);
     longint began;
     rst_n = 1'b0;
     repeat (3) @(posedge clk);
@@ -523,6 +572,8 @@ module tb_init;
     master_hold     = $urandom_range(0, 30);
     master_expected = master && (SelfRefresh || !self);
     master_self     = self;
+    if (used_ranks >= 0) used = NumRanks'(used_ranks);
+    wake_order.delete();
     next_step();
     rst_n <= 1'b1;
     @(posedge clk);
@@ -606,6 +657,15 @@ module tb_init;
       master = ($urandom_range(0, 1) == 0);
       play($sformatf("random_%0d", k), up, master, ($urandom_range(0, 2) == 0));
     end
+
+    // All four ranks used and CKE raised by the table on rank 1 alone, then
+    // on ranks 0 and 2, with no training request
+    load_wake(4'b0010);
+    play("wake_rank1", 4'b0010, 1'b0, 1'b0, 4'b1111);
+    if (wake_order != '{0, 2, 3}) fail($sformatf("wake_rank1: PDX to ranks %p", wake_order));
+    load_wake(4'b0101);
+    play("wake_ranks02", 4'b0101, 1'b0, 1'b0, 4'b1111);
+    if (wake_order != '{1, 3}) fail($sformatf("wake_ranks02: PDX to ranks %p", wake_order));
 
     $display("tb_init: seed %0d, %0d cycles, %0d ranks woken after the table", seed, total_cycles,
              wakes);
