@@ -1259,6 +1259,18 @@ other relations, so firmware must keep to them.
      - Write-to-read spacing
    * - tRFC <= tXS <= tXSDLL, tCKE <= tCKESR
      - Order of the exit times
+   * - Every value but tRFC, tREFI, tXS and tXSDLL, and CL + 4,
+       CWL + 4 + tWR and CWL + 4 + tWTR_L, at most 128
+     - The timing tracker loads each of them into a 7-bit counter
+   * - tRTR + CL - CWL <= 28
+     - The data bus wait after a burst saturates at 31 phases
+   * - tRCD <= tRAS <= tRC
+     - tRCD and tRAS are counted on the tRC counter of the bank
+   * - tCCD_L <= CWL + 4 + tWTR_L
+     - A RD after a WR of the same bank group waits for the write-to-read
+       spacing only
+   * - tCKE <= tXP
+     - An SRE that follows a PDX waits for tXP only
 
 11 Command scheduling
 =====================
