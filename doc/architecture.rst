@@ -452,11 +452,11 @@ DDR4-3200 timing set.
      - 64 reads, against at most 56 in flight with trddata_en and
        tphy_rdlat at the largest values of their fields
    * - Hard refresh slot
-     - 204 cycles with ZQ_EN, 217 with PD_EN as well, against a window of
+     - 204 cycles with ZQ_EN, 220 with PD_EN as well, against a window of
        390 cycles
    * - Update slot drain
      - 14 cycles before the first grant
    * - Self-refresh exit in the update slot
-     - 151 cycles reserved before the slot end for tXS
+     - 152 cycles reserved before the slot end for tXS
    * - DFI low-power entry
      - 17 cycles with every rank low before the request

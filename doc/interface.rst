@@ -2960,12 +2960,12 @@ slot's PREA and its REF. A port write decided before the slot has its data
 in the DRAM before the PREA, because the PREA waits for tWR. A port write
 decided after the slot overwrites the rewritten line like any later write.
 
-On a hard rank the scrub runs inside the fixed slot, which T_line sizes. Each
-programmed line lengthens T_slot(r) by ceil((T_line + 16) / 4) cycles at
-most, and the refresh term T_ref of section 12.5 and every complete hard
+On a hard rank the scrub runs inside the fixed slot, which T_line sizes. The
+scrub term of N_slot (section 14.2) adds SCRUB_COUNT T_line + 24 nCK to the
+slot, and the refresh term T_ref of section 12.5 and every complete hard
 bound grow with it. With the DDR4-3200 set and ZQ_EN set, one line makes
-T_slot(r) 361 cycles instead of 204, or 374 instead of 217 with PD_EN set, so
-every complete hard bound of section 12.6 grows by 157 cycles. The
+T_slot(r) 363 cycles instead of 204, or 379 instead of 220 with PD_EN set, so
+every complete hard bound of section 12.6 grows by 159 cycles. The
 requirement that the patrol scrubber yields to hard traffic is met in the
 sense that scrub commands of a hard rank run only inside that rank's own
 refresh slot, and those of other ranks take part in level 2 like their
