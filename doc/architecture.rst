@@ -94,8 +94,11 @@ The units and their storage are listed below.
      - Init table player, DFI init handshake, PHY training handoff
      - None, the table is read from the RAM in vd_csr
 
-RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
-vd_sync, vd_rst_sync, vd_rst_sync_dual and vd_clkgate in rtl/lib.
+RAMs and synchronizers sit behind the wrappers vd_ram_1rw, vd_sync,
+vd_rst_sync and vd_rst_sync_dual in rtl/lib. Idle pipelines are held by load
+enables rather than gated clocks. The clock gate wrapper vd_clkgate latches
+en_i or test_en_i while clk_i is low and drives clk_i AND the latch, and no
+unit of the controller instantiates it.
 vd_rst_sync_dual is asserted by either of two resets and released two cycles
 after both, and it resets both sides of the register handshake, so no gate
 sits on a reset net outside the wrappers.

@@ -90,7 +90,8 @@ The controller has two clock domains, listed in the table below.
      - rst_ni
      - AXI ports, back end, data path, DFI block, all registers
    * - APB
-     - pclk_i, up to 125 MHz, asynchronous to clk_i
+     - pclk_i, up to 125 MHz, asynchronous to clk_i, may stop between
+       accesses
      - presetn_i
      - APB slave and its side of the register handshake
 
@@ -1606,7 +1607,11 @@ fixed pipeline, the read latency learning, the level 2 CAS rule as built,
 in which a rank that cannot follow keeps its turn, and the acceptance of a
 port's next line right after its last CAS decision (section 11.1). It holds for any traffic
 of the other ports and ranks, and does not hold while a loss of read
-synchronisation is recovered.
+synchronisation is recovered. The bound holds for a request that starts once
+STATUS.INIT_DONE is set and tXSDLL has passed after every SRX of the init
+player's training handoff or of a commit that made a rank in self-refresh
+hard. The SRX of the handoff comes right before STATUS.INIT_DONE is set, and
+reads wait for tXSDLL after it.
 
 12.3 Terms
 ----------
@@ -2190,28 +2195,40 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
    * - 4 Soft streams
      - At least 70 percent of rank-3 peak
      - Both soft ports streaming sequential bursts with 30 percent writes.
-       Peak is one line per cycle. Map h3s1 with REF_EN set, hard ports idle
-       and the settings of section 16.6. Each of ports 6 and 7 streams
-       sequential bursts, the two streams starting two bank groups apart in
-       rank 3. Utilization is the number of rank-3 bursts over a window of
-       at least 2000 cycles.
+       Each burst of each stream is a write with probability 0.3, drawn
+       independently for each burst and each stream. Peak is one line per
+       cycle. Map h3s1 (soft map COL_POS 0, BG_POS 7, BA_POS 9 and
+       ROW_POS 11) with REF_EN set, hard ports idle and the settings of
+       section 16.6. Each of ports 6 and 7 streams sequential bursts, the
+       two streams starting two bank groups apart in rank 3. Utilization is
+       the number of rank-3 bursts over a window of at least 2000 cycles.
+
+Targets 1 to 3 bind both builds. Target 4 binds the full build only, because
+BUILD=min drops the soft reordering scheduler and serves the soft rank in
+arrival order (section 16.4). The streams of target 4 reach 0.33 to 0.46 of
+peak in BUILD=min (``make test TEST=target4_stream BUILD=min``).
 
 Under bursts the device timing bounds the residency of target 3. In
 ``target3_burst`` each soft port posts one 1 KiB INCR burst every 352
 cycles, and the map of the test places the 16 lines of a burst in one bank.
-From PDX to PDE a pair of bursts then needs at least 40 cycles for two reads
-in two banks, 46 for two writes in two banks, 77 for a read and a write, and
-71 to 83 for two bursts in one bank, with tCCD_L, the bus turnaround, tXP and
-tRDPDEN or tWRPDEN of tim/ddr4_3200.svh. Drawn as the test draws them, this
-is about 65 of the 352 cycles on average, which caps the residency near
-81.5 percent. The target is therefore missed under this pattern in both
-builds.
+Each burst starts at line column 0 of bank 0 in one of the four bank groups
+and in one of two rows, and is a read or a write with equal probability.
+Bank group, row and direction are drawn independently for each burst of
+each port. From PDX to PDE a pair of bursts then needs at least 40 cycles
+for two reads in two banks, 46 for two writes in two banks, 77 for a read
+and a write, and 71 to 83 for two bursts in one bank, with tCCD_L, the bus
+turnaround, tXP and tRDPDEN or tWRPDEN of tim/ddr4_3200.svh. With these
+draws this is about 65 of the 352 cycles on average, which caps the
+residency near 81.5 percent. The target is therefore missed under this
+pattern in both builds.
 
 ``target3_burst_bg`` posts the same bursts on a soft map with BG_POS 0,
 COL_POS 2, BA_POS 9 and ROW_POS 11, which firmware chooses for such bursts.
 Consecutive lines then go to the four bank groups in turn, and a burst takes
-four lines in one bank of each group. At 85 percent residency a period of 352
-cycles (1408 nCK) may be awake for at most 211 nCK. The parts of the awake
+four lines in one bank of each group. Its start is drawn as in
+``target3_burst``, at line column 0 of bank group 0 in one of banks 0 to 3
+and in one of two rows. At 85 percent residency a period of 352 cycles
+(1408 nCK) may be awake for at most 211 nCK. The parts of the awake
 time from PDX to PDE are given below for tim/ddr4_3200.svh.
 
 .. list-table:: Awake time of a pair of 1 KiB bursts on the spread map
@@ -2250,7 +2267,9 @@ residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
 margin per period. The test measures 77.7 percent in the full build and
 72.4 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
 awake time of about 314 and 389 nCK per period, 89 to 186 nCK over the
-budget. A trace of the rank's commands over the 84 periods of the test
+budget. Bursts that start at any line of the window instead give 75 to 77
+percent on the spread map in the full build and 62 to 71 percent in
+BUILD=min. A trace of the rank's commands over the 84 periods of the test
 shows where the time goes. PDE follows the last CAS by exactly tRDPDEN or
 tWRPDEN, and PDX to the first CAS takes about 33 nCK, as the budget gives.
 The span from the first to the last CAS takes about 217 nCK in the full
@@ -2343,7 +2362,8 @@ the maintenance requests of section 11.5. Requests of the init player,
 skip-init and the commit go ahead of refresh requests, and a rank in
 power-down takes a PDX before any of them. While a rank is held for one of
 these units, none of its normal commands is decided. Refresh, the update slot
-and power management run only once STATUS.INIT_DONE is set. The constants of
+and power management run only once STATUS.INIT_DONE is set. A slot whose
+window begins before STATUS.INIT_DONE is set does not run. The constants of
 this section take the DDR4-3200 values of section 14.8.
 
 The maintenance request of each rank reaches the arbiter from a register of
@@ -2588,10 +2608,13 @@ called grants.
 
 A grant is withdrawn at the end of the slot even if the PHY has not
 finished. The PHY must drop its request within the slot, and UPD_SLOT must
-be set for its longest update or PHY master request, plus LP_WAKEUP_CYCLES
-when LP_EN is set. Ranks in power-down stay there through a slot without a
-PHY master request, and an opening slot ends the DFI low-power handshake
-(section 14.6).
+be set for its longest update or PHY master request, plus X_upd + 3 for a
+PHY master request in self-refresh and LP_WAKEUP_CYCLES when LP_EN is set.
+A PHY master request that is not acknowledged leaves the rest of the slot
+without a grant, after SRX to any rank that it put into self-refresh, and
+counts as taken for the order of the next slot. Ranks in power-down stay
+there through a slot without a PHY master request, and an opening slot ends
+the DFI low-power handshake (section 14.6).
 
 14.4 Power-down
 ---------------

@@ -1113,8 +1113,9 @@ listed below.
      - Read and write CAS commands of port p, scrub accesses excluded. A
        partial write counts twice, for its read and its write.
    * - PERF_HITSp (0x304 + 8 p)
-     - Completed hard requests of port p that found their row open (open read
-       and open write)
+     - Completed hard requests of port p that found their row open (open
+       read, open write and open partial write). A partial write whose RMW
+       write is withdrawn is not counted.
    * - PERF_BUSYr (0x340 + 4 r)
      - Read and write CAS commands of rank r, scrub included. Each fills the
        data bus for one core cycle.
@@ -1138,7 +1139,8 @@ no mode register value is fixed in the controller.
 8.9.1 Entry layout
 ~~~~~~~~~~~~~~~~~~
 
-The fields of an entry are given below. Bits not listed are ignored.
+The fields of an entry are given below. Bits not listed are stored and read
+back, and the player ignores them.
 
 .. list-table:: INITe_0 (0x400 + 8 e) and INITe_1 (0x404 + 8 e)
    :header-rows: 1
