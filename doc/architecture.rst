@@ -94,8 +94,11 @@ The units and their storage are listed below.
      - Init table player, DFI init handshake, PHY training handoff
      - None, the table is read from the RAM in vd_csr
 
-RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
-vd_sync, vd_rst_sync, vd_rst_sync_dual and vd_clkgate in rtl/lib.
+RAMs and synchronizers sit behind the wrappers vd_ram_1rw, vd_sync,
+vd_rst_sync and vd_rst_sync_dual in rtl/lib. Idle pipelines are held by load
+enables rather than gated clocks. The clock gate wrapper vd_clkgate latches
+en_i or test_en_i while clk_i is low and drives clk_i AND the latch, and no
+unit of the controller instantiates it.
 vd_rst_sync_dual is asserted by either of two resets and released two cycles
 after both, and it resets both sides of the register handshake, so no gate
 sits on a reset net outside the wrappers.
@@ -452,11 +455,11 @@ DDR4-3200 timing set.
      - 64 reads, against at most 56 in flight with trddata_en and
        tphy_rdlat at the largest values of their fields
    * - Hard refresh slot
-     - 204 cycles with ZQ_EN, 217 with PD_EN as well, against a window of
+     - 204 cycles with ZQ_EN, 220 with PD_EN as well, against a window of
        390 cycles
    * - Update slot drain
      - 14 cycles before the first grant
    * - Self-refresh exit in the update slot
-     - 151 cycles reserved before the slot end for tXS
+     - 152 cycles reserved before the slot end for tXS
    * - DFI low-power entry
      - 17 cycles with every rank low before the request
