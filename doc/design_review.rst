@@ -280,7 +280,7 @@ the fixes taken are below.
      - unit_ref, scrub_xsdll
    * - 6
      - The requirements let the scrubber yield to hard traffic, while each
-       hard slot grows by one scrub line (157 cycles with the DDR4-3200 set)
+       hard slot grows by one scrub line (159 cycles with the DDR4-3200 set)
        and every complete hard bound with it.
      - medium
      - Scrub accesses run only inside the rank's own refresh slot, which the

@@ -2267,9 +2267,7 @@ residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
 margin per period. The test measures 77.7 percent in the full build and
 72.4 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
 awake time of about 314 and 389 nCK per period, 89 to 186 nCK over the
-budget. Bursts that start at any line of the window instead give 75 to 77
-percent on the spread map in the full build and 62 to 71 percent in
-BUILD=min. A trace of the rank's commands over the 84 periods of the test
+budget. A trace of the rank's commands over the 84 periods of the test
 shows where the time goes. PDE follows the last CAS by exactly tRDPDEN or
 tWRPDEN, and PDX to the first CAS takes about 33 nCK, as the budget gives.
 The span from the first to the last CAS takes about 217 nCK in the full
