@@ -2495,10 +2495,11 @@ refreshes itself, so its credit stands still there and it takes no slot. It
 takes no slot either while tXSDLL runs after its SRX, because the slot has no
 room for the tXS that its REF must wait, and its credit keeps counting then.
 Otherwise a soft rank wants a refresh in a window when its credit, counting
-this window, is at least 8, or when the rank is not busy and the credit is
-above -8. A soft rank
-is busy while the soft scheduler holds a request of it. Ranks with a credit of
-8 or more go first, and the slot goes to the first wanting rank from rank
+this window, is at least 8. It also wants one when the credit is above -8 and
+either the rank is not busy or an SRX of the rank has been placed on the DFI
+since its last REF on the DFI. A soft rank is busy while the soft scheduler
+holds a request of it. Ranks with a credit of 8 or more go first, then ranks
+with such an SRX, and the slot goes to the first wanting rank from rank
 floor(n / 2) upward for window n, wrapping from rank 3 to rank 0. A soft rank
 therefore never has more than eight refreshes postponed, and runs up to eight
 ahead while it is not busy, across any number of self-refresh periods.
@@ -2538,11 +2539,14 @@ serves the requests below, in this order.
        high for 9 cycles.
 
 A PHY master request that asks for self-refresh is never taken in BUILD=min.
-When its PREA and SRE commands are not all decided by the time 3 cycles of the
-slot remain (X_upd + 3 in self-refresh), the request is not acknowledged in
-this slot. After a PHY master every row is closed. The timing rules below hold
-at the DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req
-called grants.
+With REF_EN set, such a request also waits for a later slot while a rank whose
+STATUS.CKE_LOW bit is clear has had an SRX and no REF since (section 14.5).
+That REF comes from the rank's refresh slots (section 14.2). When its PREA and
+SRE commands are not all decided by the time 3 cycles of the slot remain
+(X_upd + 3 in self-refresh), the request is not acknowledged in this slot.
+After a PHY master every row is closed. The timing rules below hold at the
+DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req called
+grants.
 
 - No grant is high on the DFI earlier than 5 cycles after dfi_lp_ctrl_req
   falls, or 4 cycles after the last cycle with dfi_lp_ctrl_ack high, so the
@@ -2801,9 +2805,10 @@ clear), and two lines exceed W, which a commit refuses.
 This release has the limitations below.
 
 - UPD_SLOT above W acts as W.
-- The update slot issues no REF of its own between an SRX and the next SRE,
-  and relies on the refresh slots for it. REF_EN must be set whenever the PHY
-  may ask for self-refresh.
+- The update slot issues no REF of its own. With REF_EN clear it takes a PHY
+  master request that asks for self-refresh even when a rank has had no REF
+  since its last SRX, so REF_EN must be set whenever the PHY may ask for
+  self-refresh.
 - The player wakes only the ranks of the configuration that is active when
   it ends. A commit written while the player runs, whose configuration uses
   a rank that the table leaves with cke low, is refused with CkeLow once the

@@ -341,21 +341,27 @@ module vd_ref
     return index;
   endfunction
 
-  // Soft ranks that must take a slot, else those that want one. Both credit
-  // sums are compared before due selects one, because due arrives late.
+  // Soft ranks that must take a slot, else those that owe the REF of an SRX,
+  // else those that want one. Both credit sums are compared before due
+  // selects one, because due arrives late.
   function automatic logic [NumRanks-1:0] soft_pick(
       input logic [NumRanks-1:0] ready, input logic [NumRanks-1:0] due,
-      input logic [NumRanks-1:0] busy, input credit_t [NumRanks-1:0] owed);
+      input logic [NumRanks-1:0] busy, input credit_t [NumRanks-1:0] owed,
+      input logic [NumRanks-1:0] srx);
     logic [NumRanks-1:0] urgent;
+    logic [NumRanks-1:0] after_exit;
     logic [NumRanks-1:0] want;
     for (int r = 0; r < NumRanks; r++) begin
       credit_t owed_due;
-      owed_due = owed[r] + credit_t'(1);
-      urgent[r] = ready[r] && (due[r] ? (owed_due >= CreditMax) : (owed[r] >= CreditMax));
-      want[r]   = urgent[r] || (ready[r] && !busy[r]
-                                && (due[r] ? (owed_due > CreditMin) : (owed[r] > CreditMin)));
+      logic    above_min;
+      owed_due      = owed[r] + credit_t'(1);
+      above_min     = due[r] ? (owed_due > CreditMin) : (owed[r] > CreditMin);
+      urgent[r]     = ready[r] && (due[r] ? (owed_due >= CreditMax) : (owed[r] >= CreditMax));
+      after_exit[r] = ready[r] && srx[r] && above_min;
+      want[r]       = urgent[r] || after_exit[r] || (ready[r] && !busy[r] && above_min);
     end
-    return (urgent != '0) ? urgent : want;
+    if (urgent != '0) return urgent;
+    return (after_exit != '0) ? after_exit : want;
   endfunction
 
   localparam logic [1:0] BusySkipLast = 2'd3;
@@ -372,6 +378,28 @@ module vd_ref
 
   assign ref_issued = issued_i.ack & ack_own_i;
   assign maint_ack  = ref_issued | ack_drop_i;
+
+  // A rank needs one REF between a self-refresh exit and the next entry. The
+  // flag follows every SRX and REF on the DFI, whichever unit asked for it.
+  logic [NumRanks-1:0] srx_owed_d, srx_owed_q;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      logic placed;
+      placed        = issued_i.ack[r] && issued_i.pa.valid;
+      srx_owed_d[r] = srx_owed_q[r];
+      if (placed && issued_i.pa.cmd == CmdSrx) srx_owed_d[r] = 1'b1;
+      if (placed && issued_i.pa.cmd == CmdRef) srx_owed_d[r] = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      srx_owed_q <= '0;
+    end else begin
+      srx_owed_q <= srx_owed_d;
+    end
+  end
 
   // Only a REF that reaches the DFI pays off the credit. One that a rank in
   // its own self-refresh completes without a command does not.
@@ -428,7 +456,9 @@ module vd_ref
   // of their inputs, because they reach the holds and requests of the power
   // unit and its DFI low-power state in the same cycle. The slot has no room
   // for tXS after an SRX, so a rank whose DLL is still locking takes no slot.
-  // Its credit keeps counting.
+  // Its credit keeps counting. Once the DLL has locked, a rank that owes the
+  // REF of an SRX wants a slot even while busy, so that the REF comes before
+  // the next update slot can put it back into self-refresh.
   always_comb begin
     logic [NumRanks-1:0] ready;
     logic [NumRanks-1:0] due_next;
@@ -442,7 +472,7 @@ module vd_ref
       due_next[r] = tick && counts && !win_d[0] && (win_owner == rank_t'(r));
     end
 
-    soft_go = soft_pick(ready, due_next, soft_busy_i, owed_d);
+    soft_go = soft_pick(ready, due_next, soft_busy_i, owed_d, srx_owed_d);
     hard_next = !win_d[0] && cfg_i.rank_hard[win_owner];
     ref_rank_d = hard_next ? win_owner : first_from(soft_go, win_owner);
     ref_go_d   = tick && cfg_i.refresh.ref_en && (win_d != 3'd1)
@@ -521,6 +551,13 @@ module vd_ref
     .scrub_busy_i (scrub_busy_i)
   );
 
+  // A PHY master that asks for self-refresh waits for a later slot while a
+  // rank owes the REF of an SRX. The refresh slots give that REF within a
+  // frame, but with REF_EN clear there is none to wait for.
+  logic sre_wait;
+
+  assign sre_wait = ref_en_q && ((srx_owed_q & ~down_q) != '0);
+
   vd_ref_upd #(
     .CycWidth(CycWidth)
   ) u_upd (
@@ -531,6 +568,7 @@ module vd_ref
     .drain_i      (drain_q),
     .exit_i       (exit_d),
     .lp_active_i  (lp_active_i),
+    .sre_wait_i   (sre_wait),
     .ctrlupd_ack_i(dfi_i.ctrlupd_ack),
     .phyupd_req_i (dfi_i.phyupd_req),
     .phymstr_req_i(dfi_i.phymstr_req),
@@ -593,6 +631,10 @@ module vd_ref
     `VD_ASSERT(a_no_slot_in_self, !(ref_go && ref_rank == rank_t'(r) && !hard_window) || !self_i[r],
                clk_i, rst_ni)
     `VD_ASSERT(a_no_slot_down, !(ref_go && ref_rank == rank_t'(r)) || !down_q[r], clk_i, rst_ni)
+    `VD_ASSERT(a_ref_before_update_sre,
+               !(upd_maint[r].valid && upd_maint[r].cmd == CmdSre && ref_en_q && !down_q[r])
+               || !srx_owed_q[r],
+               clk_i, rst_ni)
     `VD_ASSERT(a_scrub_in_slot, !scrub_start_o[r] || (ref_open[r] && ref_hold[r]), clk_i, rst_ni)
   end
 
@@ -658,7 +700,7 @@ module vd_ref
     for (int r = 0; r < NumRanks; r++) begin
       ready_now[r] = !hard_q[r] && ref_en_q && !down_q[r] && !self_i[r] && !xsdll_i[r];
     end
-    soft_now = soft_pick(ready_now, due, busy_q, owed_q);
+    soft_now = soft_pick(ready_now, due, busy_q, owed_q, srx_owed_q);
     rank_now = hard_window ? owner : first_from(soft_now, owner);
     go_now   = start_q && ref_en_q && !upd_window && (hard_window ? hard_up_q : (soft_now != '0));
   end

@@ -22,6 +22,9 @@ module vd_ref_upd
     // DFI low-power handshake still running or settling
     input logic lp_active_i,
 
+    // A rank still owes the REF of its last self-refresh exit
+    input logic sre_wait_i,
+
     // PHY requests and the controller update acknowledge
     input logic ctrlupd_ack_i,
     input logic phyupd_req_i,
@@ -106,7 +109,7 @@ module vd_ref_upd
   logic phymstr_q, phymstr_d;
 
   logic late_q, late_d;
-  logic busy, last, cut, late, settled;
+  logic busy, last, cut, late, settled, sre_ok;
   logic [NumRanks-1:0] acked, pending;
   cyc_t stop_d;
 
@@ -119,6 +122,9 @@ module vd_ref_upd
   // No grant before the DFI low-power handshake has ended, because the PHY
   // may still be waking up.
   assign settled = (quiet_q == '0) && !lp_active_i;
+
+  // A PHY master in self-refresh waits while a rank owes a REF
+  assign sre_ok  = SelfRefresh && !sre_wait_i;
 
   always_comb begin
     state_d       = state_q;
@@ -277,7 +283,7 @@ module vd_ref_upd
       count_d       = '0;
       cmd_d         = CmdPrea;
       closed_d      = '0;
-      master_d      = pm_req_q && (SelfRefresh || !pm_sr_q) && !(pu_req_q && master_last_q);
+      master_d      = pm_req_q && (sre_ok || !pm_sr_q) && !(pu_req_q && master_last_q);
       master_last_d = master_d;
       sr_d          = master_d && pm_sr_q;
       seen_d        = 1'b0;
@@ -403,6 +409,7 @@ module vd_ref_upd
   `VD_COVER(c_slot_without_master, start_i && !phymstr_req_i && !pm_req_q, clk_i, rst_ni)
   `VD_COVER(c_slot_master, $rose(phymstr_q), clk_i, rst_ni)
   `VD_COVER(c_slot_master_self, $rose(phymstr_q) && sr_q, clk_i, rst_ni)
+  `VD_COVER(c_master_self_waits, start_i && pm_req_q && pm_sr_q && sre_wait_i, clk_i, rst_ni)
   `VD_COVER(c_slot_phy_update, $rose(phyupd_q), clk_i, rst_ni)
 
 endmodule
