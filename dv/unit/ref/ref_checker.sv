@@ -97,6 +97,9 @@ module ref_checker
   int                                      owed             [NumRanks];
   bit                                      owed_exact       [NumRanks];
 
+  // An SRX placed on the DFI and no REF placed since
+  bit                                      srx_owed         [NumRanks];
+
   // Update slot
   bit                                      upd_open;
   bit                                      upd_seen;
@@ -167,13 +170,20 @@ module ref_checker
     end
     if (!hold_i[r]) fail($sformatf("%s of rank %0d decided without its hold", cmd.name(), r));
 
+    // One REF between a self-refresh exit and the next entry
+    if (issued_i[r]) begin
+      if (cmd == CmdSre && srx_owed[r] && cfg_i.refresh.ref_en && !cke_low_i[r] && !low_h[0][r])
+        fail($sformatf("SRE of rank %0d without a REF since its last SRX", r));
+      if (cmd == CmdSrx) srx_owed[r] = 1'b1;
+      if (cmd == CmdRef) srx_owed[r] = 1'b0;
+    end
+
     if (slot_i[r]) begin
       unique case (cmd)
         CmdPrea: begin
           if (got_prea[r]) fail($sformatf("second PREA in a slot of rank %0d", r));
           prea_at[r]    = c;
-          prea_xsdll[r] = xsdll_i[r];
-          if (scrub_on(cfg_i) && xsdll_i[r] && !self_i[r]) scrub_skips++;
+          prea_xsdll[r] = 1'b0;
         end
         CmdRef: begin
           if (!got_prea[r] || got_ref[r]) fail($sformatf("REF of rank %0d out of order", r));
@@ -284,7 +294,7 @@ module ref_checker
       end
       if (owed_exact[r]) begin
         if (owed[r] <= -8) fail($sformatf("rank %0d pulls in a ninth refresh", r));
-        if (busy_h[1][r] && owed[r] < 8) begin
+        if (busy_h[1][r] && owed[r] < 8 && !srx_owed[r]) begin
           fail($sformatf("busy rank %0d refreshed while owing only %0d", r, owed[r]));
         end
       end
@@ -323,7 +333,10 @@ module ref_checker
     for (int r = 0; r < NumRanks; r++) begin
       // The unit sees the PREA a cycle after its decision, from the issue
       // register, and judges tXSDLL there
-      if (prea_at[r] == c - 1 && xsdll_i[r]) prea_xsdll[r] = 1'b1;
+      if (prea_at[r] == c - 1 && xsdll_i[r]) begin
+        prea_xsdll[r] = 1'b1;
+        if (scrub_on(cfg_i) && !self_i[r]) scrub_skips++;
+      end
       if (scrub_start_i[r]) begin
         if (!scrub_on(cfg_i)) fail($sformatf("scrub start on rank %0d without scrubbing", r));
         if (!scrub_expect[r])
@@ -552,6 +565,7 @@ module ref_checker
         hard_seen[r]   = 1'b0;
         owed[r]        = 0;
         owed_exact[r]  = 1'b1;
+        srx_owed[r]    = 1'b0;
         withdraw_at[r] = -10;
       end
       {hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals}              = '0;
@@ -670,6 +684,17 @@ module ref_checker
   // ===========================================================================
   function automatic int owed_of(input int r);
     return owed[r];
+  endfunction
+
+  // SRX of another unit
+  function automatic void note_srx(input int r);
+    srx_owed[r] = 1'b1;
+  endfunction
+
+  function automatic logic [NumRanks-1:0] srx_owed_mask();
+    logic [NumRanks-1:0] mask;
+    for (int r = 0; r < NumRanks; r++) mask[r] = srx_owed[r];
+    return mask;
   endfunction
 
   function automatic bit owed_known(input int r);

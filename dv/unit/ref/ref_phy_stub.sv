@@ -5,16 +5,18 @@
 module ref_phy_stub
   import vd_pkg::*;
   import vd_dfi_pkg::*;
+  import ref_tb_pkg::*;
 (
     input logic   clk_i,
     input logic   rst_ni,
     input longint cycle_i,
 
     // Request mix, set by the test phase
-    input bit update_on_i,
-    input bit master_on_i,
-    input int gap_max_i,
-    input int timeout_i,
+    input bit          update_on_i,
+    input bit          master_on_i,
+    input master_sel_e master_sel_i,
+    input int          gap_max_i,
+    input int          timeout_i,
 
     // Controller side
     input  logic    ctrlupd_req_i,
@@ -110,7 +112,8 @@ module ref_phy_stub
   // works for a random time after the acknowledge and drops its request, or
   // drops it at once when the acknowledge goes away first, which one request
   // in eight waits for. A request that is never acknowledged is given up
-  // after timeout_i cycles.
+  // after timeout_i cycles. PHY master requests ask for self-refresh at
+  // random, always or never, as master_sel_i gives.
   phy_state_e state    [2];
   longint     next_at  [2];
   longint     asked_at [2];
@@ -146,10 +149,13 @@ module ref_phy_stub
           PhyIdle: begin
             if (on && cycle_i >= next_at[k]) begin
               if (master) begin
-                phymstr_req       <= 1'b1;
-                phymstr_cs_state  <= NumRanks'($urandom);
-                phymstr_state_sel <= 1'($urandom_range(1));
-                phymstr_type      <= 2'($urandom);
+                phymstr_req <= 1'b1;
+                phymstr_cs_state <= NumRanks'($urandom);
+                phymstr_state_sel <= (master_sel_i == SelSelf) ||
+                    ((master_sel_i == SelRandom) && $urandom_range(
+                    1
+                ) != 0);
+                phymstr_type <= 2'($urandom);
               end else begin
                 phyupd_req  <= 1'b1;
                 phyupd_type <= 2'($urandom);

@@ -7,6 +7,13 @@ package ref_tb_pkg;
   import vd_pkg::*;
   import vd_reg_pkg::*;
 
+  // State that the PHY master requests ask for
+  typedef enum int {
+    SelRandom,
+    SelSelf,
+    SelIdle
+  } master_sel_e;
+
   // Level 2 wait of one maintenance command, nCK
   localparam int PaWait = 4 * NumRanks + 1;
   // Cycles between the last update handshake and the end of the slot

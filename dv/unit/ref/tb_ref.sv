@@ -51,6 +51,10 @@ module tb_ref;
   maint_req_t [NumRanks-1:0] arb_maint;
   issued_t                   issued;
   logic       [NumRanks-1:0] drop_q;
+  logic                      handoff_valid;
+  int                        handoff_rank;
+  logic       [NumRanks-1:0] handoff_mask;
+  logic       [NumRanks-1:0] handoff_q;
   dfi_in_t                   dfi_in;
   logic                      ctrlupd_req;
   logic                      phyupd_ack;
@@ -64,8 +68,8 @@ module tb_ref;
     .cfg_i        (cfg),
     .maint_o      (maint),
     .issued_i     (issued),
-    .ack_own_i    (~drop_q),
-    .ack_drop_i   (issued.ack & drop_q),
+    .ack_own_i    (~drop_q & ~handoff_q),
+    .ack_drop_i   (issued.ack & drop_q & ~handoff_q),
     .hold_o       (hold),
     .hold_next_o  (hold_next),
     .hold_soon_o  (hold_soon),
@@ -93,17 +97,39 @@ module tb_ref;
   // ===========================================================================
   // The unit's requests reach the arbiter through the power unit's register,
   // which the acknowledge in the issue register masks. The checks read the
-  // requests on the arbiter's side.
+  // requests on the arbiter's side. A request completed without a command
+  // is acknowledged with no command in the issue register. An SRX of the
+  // init player's training handoff is placed while no slot is open.
+  assign handoff_mask = handoff_valid ? NumRanks'(1) << handoff_rank : '0;
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pwr_q  <= '0;
-      issued <= '0;
-      drop_q <= '0;
+      pwr_q     <= '0;
+      issued    <= '0;
+      drop_q    <= '0;
+      handoff_q <= '0;
     end else begin
-      pwr_q      <= maint;
-      issued     <= '0;
-      issued.ack <= maint_ack;
-      drop_q     <= ref_drop;
+      pwr_q           <= maint;
+      issued          <= '0;
+      issued.ack      <= maint_ack | handoff_mask;
+      issued.pa.valid <= (decision.valid && !ref_drop[decision.rank]) || handoff_valid;
+      issued.pa.cmd   <= handoff_valid ? CmdSrx : decision.cmd;
+      issued.pa.rank  <= rank_t'(handoff_valid ? handoff_rank : decision.rank);
+      issued.pa.src   <= SrcMaint;
+      drop_q          <= ref_drop;
+      handoff_q       <= handoff_mask;
+    end
+  end
+
+  // Slots that hold back a PHY master in self-refresh for a REF
+  int held_back;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_back = 0;
+    end else if (u_dut.u_upd.start_i && u_dut.u_upd.pm_req_q && u_dut.u_upd.pm_sr_q
+                 && u_dut.sre_wait) begin
+      held_back++;
     end
   end
 
@@ -141,6 +167,7 @@ module tb_ref;
   int                       late_pct;
   decision_t                decision;
   bit update_on, master_on;
+  master_sel_e master_sel;
   int gap_max, timeout;
   bit phy_busy;
   int phy_requests, phy_timeouts;
@@ -165,6 +192,7 @@ module tb_ref;
     .cycle_i      (cycle),
     .update_on_i  (update_on),
     .master_on_i  (master_on),
+    .master_sel_i (master_sel),
     .gap_max_i    (gap_max),
     .timeout_i    (timeout),
     .ctrlupd_req_i(ctrlupd_req),
@@ -270,12 +298,14 @@ module tb_ref;
   // ===========================================================================
   // tXSDLL and REF commands completed without a command
   // ===========================================================================
-  // tXSDLL runs now and then on a random hard rank, as after a PHY master
-  // in self-refresh, and on a soft rank for its full length after it leaves
-  // self-refresh. A hard rank in xsdll_direct starts it as its slot is
-  // announced and keeps it for the whole slot. While ref_drop_on is set some
-  // acknowledges stand for a request that was completed without a command,
-  // as for a rank in its own self-refresh.
+  // tXSDLL runs for its full length after every SRX placed on the DFI, and
+  // on a soft rank after it leaves self-refresh. It also runs now and then
+  // on a random hard rank. A hard rank in xsdll_direct starts it as its slot
+  // is announced and keeps it for the whole slot. Every acknowledge of a
+  // rank in its own self-refresh stands for a request that was completed
+  // without a command, and so do some others while ref_drop_on is set. A
+  // rank that owes the REF of an SRX is never in its own self-refresh, so
+  // none of its acknowledges is dropped.
   int                  xsdll_left     [NumRanks];
   logic [NumRanks-1:0] xsdll_direct;
   logic [NumRanks-1:0] self_refresh_q;
@@ -291,7 +321,10 @@ module tb_ref;
       foreach (xsdll_left[r]) xsdll_left[r] = 0;
     end else begin
       for (int r = 0; r < NumRanks; r++) begin
-        if (xsdll_direct[r] && cfg.rank_hard[r] && hold_next[r])
+        if ((decision.valid && decision.rank == r && decision.cmd == CmdSrx && !ref_drop[r])
+            || handoff_mask[r])
+          xsdll_left[r] = imax(xsdll_left[r], (int'(cfg.timing.xsdll) + 3) / 4 + 1);
+        else if (xsdll_direct[r] && cfg.rank_hard[r] && hold_next[r])
           xsdll_left[r] = imax(xsdll_left[r], slot_cycles(cfg, r) + 2);
         else if (xsdll_left[r] > 0) xsdll_left[r]--;
         else if (cfg.rank_hard[r] && $urandom_range(window_cycles(cfg)) == 0)
@@ -301,7 +334,7 @@ module tb_ref;
         xsdll_next[r] <= (xsdll_left[r] > 0);
       end
       self_refresh_q <= self_refresh;
-      ref_drop       <= ref_drop_on ? NumRanks'($urandom) : '0;
+      ref_drop <= (ref_drop_on ? NumRanks'($urandom) & ~u_check.srx_owed_mask() : '0) | self_next;
       ref_drops += $countones(maint_ack & ref_drop);
     end
   end
@@ -380,6 +413,7 @@ module tb_ref;
     t.refi = 16'(32 * window + $urandom_range(0, 31));
     c.timing = t;
     c.refresh.upd_slot = 10'($urandom_range(3) == 0 ? window : $urandom_range(update_min, window));
+    c.timing.xsdll = 11'(imin(4 * $urandom_range(window / 4, window), 2047));
     return c;
   endfunction
 
@@ -452,21 +486,24 @@ module tb_ref;
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
 
-    cfg          = random_cfg();
-    frame        = frame_cycles(cfg);
-    rst_n        = 1'b0;
-    down         = '0;
-    self_next    = '0;
-    cke_low      = '0;
-    busy_mode    = BusyNone;
-    sre_refused  = 1'b0;
-    ref_drop_on  = 1'b0;
-    xsdll_direct = '0;
-    late_pct     = 40;
-    update_on    = 1'b1;
-    master_on    = 1'b1;
-    gap_max      = 2 * frame;
-    timeout      = SelfRefresh ? 12 * frame : 3 * frame;
+    cfg           = random_cfg();
+    frame         = frame_cycles(cfg);
+    rst_n         = 1'b0;
+    handoff_valid = 1'b0;
+    handoff_rank  = 0;
+    down          = '0;
+    self_next     = '0;
+    cke_low       = '0;
+    busy_mode     = BusyNone;
+    sre_refused   = 1'b0;
+    ref_drop_on   = 1'b0;
+    xsdll_direct  = '0;
+    late_pct      = 40;
+    update_on     = 1'b1;
+    master_on     = 1'b1;
+    master_sel    = SelRandom;
+    gap_max       = 2 * frame;
+    timeout       = SelfRefresh ? 12 * frame : 3 * frame;
 
     $display(
         "tb_ref: seed %0d, hard ranks %b, ZQ %0d every %0d, window %0d, slot %0d, update %0d, drain %0d",
@@ -482,6 +519,23 @@ module tb_ref;
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
 
+    // Every rank leaves self-refresh right after reset, as after the init
+    // player's training handoff in self-refresh. A PHY master in self-refresh
+    // must then wait until each rank has had its REF.
+    if (SelfRefresh) begin
+      master_sel <= SelSelf;
+      for (int r = 0; r < NumRanks; r++) begin
+        @(negedge clk);
+        handoff_valid = 1'b1;
+        handoff_rank  = r;
+        u_check.note_srx(r);
+      end
+      @(negedge clk);
+      handoff_valid = 1'b0;
+      run_frames(2);
+      master_sel <= SelRandom;
+    end
+
     // Random busy inputs and PHY requests, with some acknowledges that
     // place no REF
     busy_mode   <= BusyRandom;
@@ -489,15 +543,34 @@ module tb_ref;
     run_frames(8);
     ref_drop_on <= 1'b0;
 
-    // Every soft rank busy: refreshes postponed up to eight
-    busy_mode   <= BusyAll;
-    late_pct    <= 70;
+    // Soft ranks busy, and a PHY master request in self-refresh up before
+    // nearly every update slot. Each rank must take a REF between its SRX and
+    // its next SRE.
+    if (SelfRefresh) begin
+      automatic int grants_before = u_check.master_sr_grants;
+      busy_mode  <= BusyAll;
+      master_sel <= SelSelf;
+      gap_max    <= window_cycles(cfg) / 2;
+      run_frames(12);
+      if (u_check.master_sr_grants < grants_before + 4) begin
+        fail("too few PHY masters in self-refresh while busy");
+      end
+      master_sel <= SelRandom;
+      gap_max    <= 2 * frame;
+    end
+
+    // Every soft rank busy: refreshes postponed up to eight. A PHY master in
+    // self-refresh would add a REF after its SRX.
+    busy_mode  <= BusyAll;
+    master_sel <= SelIdle;
+    late_pct   <= 70;
     run_frames(20);
     check_owed("busy", 7, 8);
+    master_sel <= SelRandom;
 
     // Every soft rank idle: refreshes pulled in up to eight
-    busy_mode <= BusyNone;
-    late_pct  <= 40;
+    busy_mode  <= BusyNone;
+    late_pct   <= 40;
     run_frames(26);
     check_owed("idle", -8, -8);
 
@@ -530,10 +603,11 @@ module tb_ref;
     run_frames(6);
 
     // Soft ranks in self-refresh: their credit stands still and they take
-    // no slot. The settings change only between frames of the checker.
+    // no slot. The settings change only between frames of the checker. As in
+    // the power unit, a rank that owes the REF of an SRX does not enter.
     busy_mode <= BusyNone;
     for (int k = 0; k < 4; k++) begin
-      self_next <= NumRanks'($urandom) & ~cfg.rank_hard;
+      self_next <= NumRanks'($urandom) & ~cfg.rank_hard & ~u_check.srx_owed_mask();
       run_frames(3);
     end
     self_next <= '0;
@@ -605,6 +679,7 @@ module tb_ref;
 
     u_check.summary();
     $display("tb_ref: PHY requests %0d, given up %0d", phy_requests, phy_timeouts);
+    $display("tb_ref: PHY masters in self-refresh held back for a REF %0d", held_back);
 
     // Every part of the run must have happened
     if (u_check.upd_slots < 60) fail("too few update slots");
@@ -618,6 +693,7 @@ module tb_ref;
       fail("no self-refresh PHY master refused");
     end
     if (SelfRefresh && phy_timeouts != 0) fail("a PHY request was never acknowledged");
+    if (SelfRefresh && held_back == 0) fail("no PHY master in self-refresh held back for a REF");
     if (cfg.rank_hard != '0 && u_check.hard_slots == 0) fail("no hard slot");
     if (cfg.rank_hard != '1 && (u_check.soft_postponed == 0 || u_check.soft_pulled == 0)) begin
       fail("soft refreshes were neither postponed nor pulled in");
