@@ -95,10 +95,10 @@ The units and their storage are listed below.
      - None, the table is read from the RAM in vd_csr
 
 RAMs, synchronizers and clock gates sit behind the wrappers vd_ram_1rw,
-vd_sync, vd_rst_sync, vd_rst_sync_dual and vd_clkgate in rtl/lib.
-vd_rst_sync_dual is asserted by either of two resets and released two cycles
-after both, and it resets both sides of the register handshake, so no gate
-sits on a reset net outside the wrappers.
+vd_sync, vd_rst_sync and vd_clkgate in rtl/lib. Each reset reaches only the
+flops of its own clock domain, and no gate sits on a reset net. The register
+handshake tells each domain of a reset of the other through its synchronized
+lines (section 8.1 of the specification).
 
 3 Request path
 ==============

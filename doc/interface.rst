@@ -97,7 +97,10 @@ The controller has two clock domains, listed in the table below.
 Both resets are asserted asynchronously and released through a two-stage
 synchronizer. The core leaves reset on the second rising edge of clk_i after
 rst_ni rises. The AXI ports run on clk_i, and any clock crossing on the host
-side belongs to the interconnect.
+side belongs to the interconnect. No reset of one domain acts on a flop of the
+other. Each domain learns of a reset of the other through the register
+handshake, whose lines all cross through two-stage synchronizers (section
+8.1).
 
 2.1 Core reset
 --------------
@@ -109,10 +112,12 @@ accepts a transfer while the logic behind it is in reset:
 
 - all AXI READY and VALID outputs are low while the core domain is in reset,
   and AWREADY, WREADY and ARREADY stay low in the first cycle after it,
-- each APB access completes at once with PSLVERR while the core domain is in
-  reset and until its release has been synchronised into the APB domain,
+- each APB access whose setup phase is sampled on the fourth pclk_i edge after
+  the core reset is asserted or later completes at once with PSLVERR, until
+  the core has left reset and the APB side has seen it do so,
 - an APB access in flight when the core reset is asserted completes with
-  PSLVERR and is never replayed.
+  PSLVERR, unless the APB side had already sampled its acknowledge, and it is
+  never executed after the reset.
 
 AXI transactions outstanding when rst_ni is asserted are lost without a
 response, so the AXI managers must be reset with the core domain or discard
@@ -145,10 +150,11 @@ until skip-init or the init player changes them (sections 8.5 and 8.9).
 A reset of the APB domain alone leaves the core domain, the registers, the
 active configuration and all traffic untouched. While presetn_i is low,
 pready_o and pslverr_o are low and no access is taken. An access in flight
-when presetn_i is asserted is abandoned. If the core had already taken it, it
-completes inside the core and its result is dropped, so an interrupted write
-may or may not have taken effect. Section 8.1 lists the APB responses in each
-case.
+when presetn_i is asserted is abandoned. If the core takes it before it has
+seen the reset, it completes inside the core and its result is dropped, so an
+interrupted write may or may not have taken effect. After the release the APB
+side restores the register handshake before it takes an access. Section 8.1
+lists the APB responses in each case.
 
 3 Top-level ports
 =================

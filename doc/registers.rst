@@ -51,28 +51,66 @@ domain, as the following table gives. PRDATA is zero whenever PSLVERR is set.
    * - Access to the init table (0x400 to 0x5FC) while the init player runs
      - 1
      - None
-   * - Any access while the core domain is in reset, or within two pclk_i
-       cycles of its release
+   * - Any access whose setup phase is sampled from the fourth pclk_i edge
+       after the core reset is asserted until the APB side has seen the core
+       leave reset
      - 1
      - None, PREADY is asserted in the first access-phase cycle
-   * - Access whose response has not reached the APB side when the core
+   * - Access whose acknowledge the APB side has not sampled when the core
        reset is asserted
      - 1
-     - Never replayed after the reset
+     - Never executed after the reset
    * - Access in flight when presetn_i is asserted
      - No response
-     - The transfer is abandoned. If the core had already taken the request,
-       it completes inside the core and its response is dropped.
+     - The transfer is abandoned. If the core takes the request before it
+       has seen the reset, it completes inside the core and its response is
+       dropped.
 
 The registers are reset with the core domain only. A reset of the APB domain
 alone leaves every register, the active configuration and traffic untouched.
-Either reset also clears the core's view of the request line. The core then
-takes a new request only after it has seen the line low, and the APB side
-raises a request only after the core reports this, and after any access the
-core took before the reset has finished. An access from before a reset is
-therefore never executed after it and never answers a later access. Accesses
-that arrive while the core recovers in this way are held with PREADY low, and
-the bound above applies again once the recovery is complete.
+No reset of one domain acts on a flop of the other. Each line of the handshake
+leaves its domain from a flop and enters the other through a two-stage
+synchronizer. The lines are listed in the table below.
+
+.. list-table:: Handshake lines
+   :header-rows: 1
+   :widths: 14 16 70
+
+   * - Line
+     - Direction
+     - Meaning
+   * - req
+     - APB to core
+     - An access is waiting, and its request word is held
+   * - link
+     - APB to core
+     - The APB side has restored the handshake after the last reset of
+       either domain
+   * - alive
+     - Core to APB
+     - The core is out of reset and has seen link low since
+   * - ready
+     - Core to APB
+     - The core has seen link high and req low while idle, and has seen no
+       reset or low link since
+   * - link_seen
+     - Core to APB
+     - The core's synchronised copy of link
+   * - ack
+     - Core to APB
+     - The response word is valid
+
+After either reset the APB side holds link low until link_seen reads low, then
+clears the request word, raises link and waits until ready and link_seen are
+set and ack is clear before it takes an access. A core reset clears alive, which stays low until the core has seen
+link low, so the APB side sees every core reset however short. It refuses
+accesses while alive is low, answers an access in flight with PSLVERR and
+drops link in turn. The core takes a request only while ready and link are
+set, and ready falls with link. An access from before a core reset is
+therefore never executed after it, and an access from before an APB reset is
+executed, if at all, before the core has seen link low. Neither answers a
+later access. Accesses that arrive while the handshake recovers are held with
+PREADY low, and the bound above applies again once it has recovered.
 
 8.2 Address map
 ---------------

@@ -78,11 +78,14 @@ module vd_csr
   // APB half of the handshake
   // ===========================================================================
   logic     req;
+  logic     link;
   csr_req_t req_data;
+  logic     alive_q;
   logic     ready_q;
   logic     ack_q;
-  logic     busy_q;
   csr_rsp_t rsp_q;
+  logic     req_sync;
+  logic     link_sync;
 
   vd_csr_apb u_apb (
     .pclk_i      (pclk_i),
@@ -97,47 +100,40 @@ module vd_csr
     .prdata_o    (prdata_o),
     .pslverr_o   (pslverr_o),
     .req_o       (req),
+    .link_o      (link),
     .req_data_o  (req_data),
-    .core_rst_ni (rst_ni),
+    .core_alive_i(alive_q),
     .core_ready_i(ready_q),
+    .link_seen_i (link_sync),
     .ack_i       (ack_q),
-    .busy_i      (busy_q),
     .rsp_data_i  (rsp_q)
   );
 
   // ===========================================================================
   // Core half of the handshake
   // ===========================================================================
-  // Either reset sets the request synchronizer and clears the ready flag. The
-  // core takes requests only once it has seen the line low, so a request
-  // raised before a reset is never taken after it.
-  logic req_rst_n;
-  logic req_sync;
-
-  vd_rst_sync_dual u_rst_sync_req (
-    .clk_i   (clk_i),
-    .rst_a_ni(rst_ni),
-    .rst_b_ni(presetn_i),
-    .rst_no  (req_rst_n)
-  );
-
+  // Both lines read as set after a core reset. A request raised before the
+  // reset is then taken only after the line has been seen low, and a low
+  // link_sync returned to the APB side is always a real sample.
   vd_sync #(
     .Width     (1),
     .ResetValue(1'b1)
   ) u_sync_req (
     .clk_i (clk_i),
-    .rst_ni(req_rst_n),
+    .rst_ni(rst_ni),
     .d_i   (req),
     .q_o   (req_sync)
   );
 
-  always_ff @(posedge clk_i or negedge req_rst_n) begin
-    if (!req_rst_n) begin
-      ready_q <= 1'b0;
-    end else if (!req_sync) begin
-      ready_q <= 1'b1;
-    end
-  end
+  vd_sync #(
+    .Width     (1),
+    .ResetValue(1'b1)
+  ) u_sync_link (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (link),
+    .q_o   (link_sync)
+  );
 
   typedef enum logic [1:0] {
     AccIdle,
@@ -157,19 +153,34 @@ module vd_csr
   logic       [31:0] rdata;
   logic              err;
 
-  assign take = (acc_state_q == AccIdle) && ready_q && req_sync;
+  // alive_q rises once the core has seen the link low after its reset, so
+  // the APB side cannot miss a core reset however short. The core is ready
+  // once it has also seen the link up and the request line low.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alive_q <= 1'b0;
+      ready_q <= 1'b0;
+    end else begin
+      if (!link_sync) begin
+        alive_q <= 1'b1;
+        ready_q <= 1'b0;
+      end else if (alive_q && acc_state_q == AccIdle && !req_sync) begin
+        ready_q <= 1'b1;
+      end
+    end
+  end
+
+  assign take = (acc_state_q == AccIdle) && ready_q && link_sync && req_sync;
   assign exec = (acc_state_q == AccExec);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_state_q <= AccIdle;
       ack_q       <= 1'b0;
-      busy_q      <= 1'b0;
     end else begin
       unique case (acc_state_q)
         AccIdle: begin
           if (take) begin
-            busy_q      <= 1'b1;
             acc_state_q <= AccDecode;
           end
         end
@@ -181,7 +192,6 @@ module vd_csr
         AccAck: begin
           if (!req_sync) begin
             ack_q       <= 1'b0;
-            busy_q      <= 1'b0;
             acc_state_q <= AccIdle;
           end
         end
@@ -445,8 +455,9 @@ module vd_csr
   // ===========================================================================
   // Assertions
   // ===========================================================================
-  `VD_ASSERT(a_ack_inside_busy, ack_q |-> busy_q, clk_i, rst_ni)
-  `VD_ASSERT(a_take_when_idle, take |-> !busy_q && !ack_q, clk_i, rst_ni)
+  `VD_ASSERT(a_ack_in_ack_state, ack_q == (acc_state_q == AccAck), clk_i, rst_ni)
+  `VD_ASSERT(a_take_when_idle, take |-> !ack_q, clk_i, rst_ni)
+  `VD_ASSERT(a_ready_when_alive, ready_q |-> alive_q, clk_i, rst_ni)
   `VD_ASSERT(a_ack_until_release, ack_q && req_sync |=> ack_q, clk_i, rst_ni)
   `VD_ASSERT(a_ack_after_exec, $rose(ack_q) |-> $past(exec), clk_i, rst_ni)
   `VD_ASSERT(a_one_unit_hit, $onehot0({cfg_hit, log_hit, init_sel}) || !exec, clk_i, rst_ni)

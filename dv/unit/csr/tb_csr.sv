@@ -2006,8 +2006,9 @@ module tb_csr;
           reset_time = $time;
         end
       join
-      // A response already registered on the APB side still completes
-      reset_before_end = reset_time + time'(4.0 * pclk_half) < end_time;
+      // An access whose acknowledge the APB side sampled before the reset
+      // still completes, three pclk cycles after that sample at the latest
+      reset_before_end = reset_time + time'(6.0 * pclk_half) < end_time;
       if (reset_before_end) begin
         check(err, "access in flight at a core reset completed without PSLVERR");
       end
