@@ -2081,6 +2081,111 @@ module tb_csr;
   endtask
 
   // ===========================================================================
+  // Resets against the handshake
+  // ===========================================================================
+  localparam int unsigned RaceRuns = 400;
+
+  // Writes of the race test carry their own number as data. Every write is
+  // executed at most once, in the order started, and never after a core
+  // reset asserted once it had started.
+  bit                 race_on = 1'b0;
+  int unsigned        race_started = 0;
+  int unsigned        race_last = 0;
+  int unsigned        race_fence = 0;
+  logic        [31:0] race_soft = '0;
+  bit                 race_done        [int unsigned];
+
+  always @(posedge clk) begin
+    int unsigned number;
+    if (race_on && rst_core_n && u_dut.exec && u_dut.acc_q.write && u_dut.acc_q.addr == RegSoft)
+    begin
+      number = u_dut.acc_q.wdata;
+      check(number != 0 && number <= race_started, $sformatf(
+            "write %0d executed but never started", number));
+      check(!race_done.exists(number), $sformatf("write %0d executed twice", number));
+      check(number > race_last, $sformatf("write %0d executed after write %0d", number, race_last));
+      check(number > race_fence, $sformatf(
+            "write %0d executed after a core reset that it preceded", number));
+      race_done[number] = 1'b1;
+      race_last         = number;
+      race_soft         = u_dut.acc_q.wdata;
+    end
+  end
+
+  always @(negedge rst_core_n) begin
+    if (race_on) begin
+      race_fence = race_started;
+      race_soft  = '0;
+    end
+  end
+
+  // One reset of either domain at a random time from the setup phase of a
+  // write to well after its end, so it also meets an idle handshake
+  task automatic test_reset_race();
+    logic        [31:0] data;
+    bit                 err;
+    bit                 aborted;
+    bit                 core;
+    int unsigned        number;
+    int unsigned        refused;
+    int unsigned        resets  [2];
+    race_on                 = 1'b1;
+    tb_csr_pkg::sync_jitter = 1'b1;
+    resets                  = '{0, 0};
+    for (int n = 0; n < RaceRuns; n++) begin
+      core = 1'($urandom_range(0, 1));
+      resets[core]++;
+      race_started++;
+      number = race_started;
+      fork
+        apb(1'b1, RegSoft, number, 4'hF, data, err, aborted);
+        begin
+          #(1.5 * reset_delay());
+          if (core) rst_raw_n = 1'b0;
+          else apb_bus.presetn = 1'b0;
+        end
+      join
+      if (!core) begin
+        apb_bus.psel    <= 1'b0;
+        apb_bus.penable <= 1'b0;
+      end
+      if (!aborted && !err) begin
+        check(race_done.exists(number), $sformatf("write %0d answered OKAY but not executed", number
+              ));
+      end
+
+      // Short pulses and pulses over several cycles of either clock
+      if ($urandom_range(0, 1)) begin
+        #(real'($urandom_range(100, 3000)) / 1000.0);
+      end else begin
+        #(real'($urandom_range(3000, 40000)) / 1000.0);
+      end
+      if (core) rst_raw_n = 1'b1;
+      else apb_bus.presetn = 1'b1;
+
+      // The bus recovers, and the register holds the last write executed
+      wait_core_alive(60, refused);
+      rd_check(RegSoft, race_soft, "SOFT after a reset race");
+    end
+    $display("tb_csr: reset race, %0d core and %0d APB resets, %0d of %0d writes executed",
+             resets[1], resets[0], race_done.size(), race_started);
+    check(race_done.size() > RaceRuns / 4 && race_done.size() < RaceRuns, $sformatf(
+          "reset race executed %0d of %0d writes", race_done.size(), RaceRuns));
+    tb_csr_pkg::sync_jitter = 1'b0;
+    race_on                 = 1'b0;
+
+    // Leave the core as the tests after this one expect it
+    rst_raw_n               = 1'b0;
+    repeat (4) @(posedge pclk);
+    rst_raw_n = 1'b1;
+    wait_core_alive(60, refused);
+    shadow_regs.delete();
+    active_model    = '0;
+    init_done_model = 0;
+    clear_expected_counts();
+  endtask
+
+  // ===========================================================================
   // Main
   // ===========================================================================
   initial begin
@@ -2110,6 +2215,7 @@ module tb_csr;
     test_core_reset();
     test_core_reset_short();
     test_refusal_timing();
+    test_reset_race();
     wait_core_alive(20, refused);
 
     // No PREA before the DRAM is initialised, however many ranks are hard
