@@ -2120,7 +2120,8 @@ module tb_csr;
   end
 
   // One reset of either domain at a random time from the setup phase of a
-  // write to well after its end, so it also meets an idle handshake
+  // write to well after its end, so it also meets an idle handshake. The APB
+  // clock takes a new period for each run.
   task automatic test_reset_race();
     logic        [31:0] data;
     bit                 err;
@@ -2128,11 +2129,18 @@ module tb_csr;
     bit                 core;
     int unsigned        number;
     int unsigned        refused;
-    int unsigned        resets  [2];
+    int unsigned        resets    [2];
+    real                seed_half;
+    seed_half               = pclk_half;
     race_on                 = 1'b1;
     tb_csr_pkg::sync_jitter = 1'b1;
     resets                  = '{0, 0};
     for (int n = 0; n < RaceRuns; n++) begin
+      if ($urandom_range(0, 3) == 0) begin
+        pclk_half = real'($urandom_range(250, 1000)) / 1000.0;
+      end else begin
+        pclk_half = real'($urandom_range(1000, 7450)) / 1000.0;
+      end
       core = 1'($urandom_range(0, 1));
       resets[core]++;
       race_started++;
@@ -2173,6 +2181,7 @@ module tb_csr;
           "reset race executed %0d of %0d writes", race_done.size(), RaceRuns));
     tb_csr_pkg::sync_jitter = 1'b0;
     race_on                 = 1'b0;
+    pclk_half               = seed_half;
 
     // Leave the core as the tests after this one expect it
     rst_raw_n               = 1'b0;
