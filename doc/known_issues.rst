@@ -8,7 +8,9 @@ Known issues
 Version 1.0 has every feature of the requirements and no known data
 corruption or hang. ``make synth`` of the eight-port controller and ``make
 pnr`` of the four-port build pass on this revision. Target 3 is missed under
-1 KiB bursts in both builds (``target3_burst``, ``target3_burst_bg``). The
+1 KiB bursts in both builds (``target3_burst``, ``target3_burst_bg``), and
+target 4 is missed with writes placed independently per stream
+(``target4_stream``). The
 items below are the tests that fail, the targets that are missed and the
 weaknesses found by review or by probes, each with its reason. A failing
 test stays in the regression, marked ``xfail`` in its list, and does not
@@ -55,6 +57,13 @@ The table lists the tests that fail on this version.
        and its write line placement in the AXI port were kept (design
        review, section 10). The best figures measured are therefore 81.1 %
        in the full build and 78.4 % in BUILD=min, with the first change.
+   * - ``target4_stream`` seeds 1 to 4, full build
+     - Target 4 missed with writes placed independently per stream. Each
+       burst of each stream is a write with probability 0.3, drawn apart for
+       the two streams, and rank-3 utilization over 3000 cycles after the
+       first 300 is 56.4 % to 62.8 % against 70 % (``make test
+       TEST=target4_stream SEED=1`` to ``SEED=4``: 60.0, 62.8, 62.0 and
+       56.4 %).
    * - ``soft_serve`` (``make formal-induction``)
      - The service lemma of the wait proof with rank 3 soft fails its
        induction step at k 22, and its base case holds to depth 22. The
@@ -78,6 +87,8 @@ The table lists the requirements' figures that are not met.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
+   * - Target 4 with independent write placement
+     - See ``target4_stream`` above.
 
 1.3 Weaknesses
 --------------

@@ -1096,31 +1096,42 @@ endtask
 // target4_stream: sequential soft streams with 30 % writes
 // ===========================================================================
 // Each port streams 8-line INCR bursts through its own part of rank 3, and
-// three bursts in ten are writes. Refresh runs and the hard ports are idle.
-// Utilization is soft data bursts per cycle, and the peak is one per cycle.
-task automatic soft_stream(int unsigned port, longint unsigned first_line, int unsigned bursts);
+// each burst of each stream is a write with probability 0.3, drawn for the
+// two streams apart so that their writes do not line up. Refresh runs and
+// the hard ports are idle. The peak is one rank-3 data burst per cycle.
+localparam int unsigned StreamBursts = 300;
+localparam int unsigned StreamOutstanding = 16;
+localparam int unsigned StreamWritePct = 30;
+localparam int unsigned StreamSkip = 300;
+localparam int unsigned StreamWindow = 3000;
+
+// The second stream starts two bank groups away from the first
+localparam longint unsigned StreamSecond = (64'd1 << 20) + 256;
+
+task automatic soft_stream(int unsigned port, longint unsigned first_line, bit writes[$]);
   soft_threads++;
-  for (int unsigned i = 0; i < bursts; i++) begin
+  foreach (writes[i]) begin
     addr_t addr;
+    while (port_pending(port) >= StreamOutstanding) @(posedge clk);
     addr = port_line(port, first_line + 8 * i);
-    if ((3 * i) % 10 < 3) soft_write(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 1'b0, 4'd0);
+    if (writes[i]) soft_write(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 1'b0, 4'd0);
     else soft_read(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 4'd0);
   end
   axi_wait(port, 400000);
   soft_threads--;
 endtask
 
-// The second stream starts two bank groups away from the first
-localparam int unsigned StreamBursts = 300;
-localparam longint unsigned StreamSecond = (64'd1 << 20) + 256;
-
 task automatic test_target4_stream();
   /*verilator no_inline_task*/
   cfg_t            cfg;
+  bit              writes     [2] [$];
+  int unsigned     write_count[2];
   longint unsigned from;
   longint unsigned upto;
+  longint unsigned first_end;
   int unsigned     running;
   int unsigned     bursts;
+  int unsigned     checked;
   real             util;
 
   cfg = soft_refresh_cfg("h3s1");
@@ -1128,38 +1139,55 @@ task automatic test_target4_stream();
   start_watchdog(300000);
   bring_up(cfg);
 
+  // Write placement of both streams
+  for (int s = 0; s < 2; s++) begin
+    write_count[s] = 0;
+    for (int unsigned i = 0; i < StreamBursts; i++) begin
+      writes[s].push_back($urandom_range(99) < StreamWritePct);
+      write_count[s] += writes[s][i];
+    end
+    $display("target 4: stream of port %0d has %0d writes in %0d bursts", 6 + s, write_count[s],
+             StreamBursts);
+  end
+
   // Lines of both streams written first, so every read is checked
   for (int unsigned i = 0; i < 8 * StreamBursts; i += 16) begin
     soft_write(6, 8'hF1, port_line(6, i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
     soft_write(7, 8'hF1, port_line(7, StreamSecond + i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
   end
   axi_wait_all(200000);
+  checked = u_sb.model.bytes_checked;
 
+  // Both streams, measured after the first cycles
   u_bound.cas_log.delete();
   u_bound.log_cas = 1'b1;
+  from            = u_bound.cycle + StreamSkip;
+  upto            = from + StreamWindow;
   fork
-    soft_stream(6, 0, StreamBursts);
-    soft_stream(7, StreamSecond, StreamBursts);
+    soft_stream(6, 0, writes[0]);
+    soft_stream(7, StreamSecond, writes[1]);
   join_none
   #0;
   running = soft_threads;
   wait (soft_threads < running);
-  upto = u_bound.cycle - CmdDelay - 40;
+  first_end = u_bound.cycle;
   wait (soft_threads == 0);
   u_bound.log_cas = 1'b0;
 
-  from            = (u_bound.cas_log.size() > 0) ? u_bound.cas_log[0].cycle + 200 : 0;
   bursts          = 0;
   foreach (u_bound.cas_log[i]) begin
     if (u_bound.cas_log[i].rank == 3 && u_bound.cas_log[i].cycle >= from
         && u_bound.cas_log[i].cycle < upto)
       bursts++;
   end
-  util = (upto > from) ? real'(bursts) / real'(upto - from) : 0.0;
+  util = real'(bursts) / real'(StreamWindow);
   $display("target 4: rank 3 data bursts %0d in %0d cycles, %0.1f %% of peak", bursts,
-           upto > from ? upto - from : 0, 100.0 * util);
+           StreamWindow, 100.0 * util);
   $display("target 4: target at least 70 %% of peak");
-  test_check(upto > from + 2000, "measurement window shorter than 2000 cycles");
+
+  test_check(first_end > upto + CmdDelay, $sformatf(
+             "a stream ended in cycle %0d, before the window's end in cycle %0d", first_end, upto));
+  test_check(u_sb.model.bytes_checked > checked, "no read data of the streams was checked");
   test_check(util >= 0.70, $sformatf("soft stream utilization %0.3f below 0.70", util));
   check_counters();
 endtask
