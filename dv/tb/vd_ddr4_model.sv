@@ -45,6 +45,7 @@ module vd_ddr4_model
   bit initialised;
   bit cke;
   bit self_refresh;
+  bit refresh_owed;
   logic [NumModeRegs-1:0] modes_written;
   logic [vd_dfi_pkg::DfiAddrWidth-1:0] mode_reg[NumModeRegs];
 
@@ -161,6 +162,7 @@ module vd_ddr4_model
     last_cke_rise = Never;
     last_xpr      = Never;
     self_refresh  = 1'b0;
+    refresh_owed  = 1'b0;
     refresh_pd    = 1'b0;
   endfunction
 
@@ -311,6 +313,10 @@ module vd_ddr4_model
       if (!initialised) flag(nck, cmd.name(), "INIT", "self-refresh before initialisation");
       check_common(nck, cmd);
       check_all_idle(nck, cmd);
+      if (refresh_owed) begin
+        flag(nck, cmd.name(), "REF_SRX", $sformatf(
+             "no REF since the self-refresh exit at nCK %0d", last_srx));
+      end
       self_refresh = 1'b1;
       last_sre     = nck;
     end else if (nck - last_ref < longint'(timing.rfc)) begin
@@ -331,6 +337,7 @@ module vd_ddr4_model
     if (self_refresh) begin
       check_gap(nck, CmdSrx, "tCKESR", "self-refresh entry", last_sre, longint'(timing.ckesr));
       self_refresh = 1'b0;
+      refresh_owed = 1'b1;
       last_srx     = nck;
     end else begin
       check_gap(nck, CmdPdx, "tCKE", "CKE low", last_pde, longint'(timing.cke));
@@ -479,7 +486,8 @@ module vd_ddr4_model
 
       CmdRef: begin
         check_all_idle(nck, cmd);
-        last_ref = nck;
+        last_ref     = nck;
+        refresh_owed = 1'b0;
       end
 
       CmdMrs: begin
