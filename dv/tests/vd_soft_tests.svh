@@ -18,6 +18,7 @@ task automatic soft_tests(input string name, output bit found);
     "soft_age_cap":        test_soft_age_cap();
     "qos_aging":           test_qos_aging();
     "soft_self_refresh":   test_soft_self_refresh();
+    "sr_ref_busy":         test_sr_ref_busy();
     "target1_soft_sat":    test_target1_soft_sat();
     "target3_idle":        test_target3_idle();
     "target4_stream":      test_target4_stream();
@@ -215,14 +216,14 @@ function automatic int unsigned port_pending(int unsigned port);
 `endif
 endfunction
 
-// Random bursts until soft_quit is set, with more bursts waiting than the
-// port accepts, so it never runs dry
+// Random bursts until soft_quit is set, by default with more bursts waiting
+// than the port accepts, so it never runs dry
 task automatic soft_saturate(int unsigned port, soft_region_t region, int unsigned write_pct,
-                             bit narrow_only = 1'b0);
+                             bit narrow_only = 1'b0, int unsigned pending = 2 * PortOutstanding);
   /*verilator no_inline_task*/
   soft_threads++;
   while (!soft_quit) begin
-    if (port_pending(port) < 2 * PortOutstanding) begin
+    if (port_pending(port) < pending) begin
       soft_random_burst(port, $urandom_range(99) < write_pct, region, narrow_only);
     end else begin
       @(posedge clk);
@@ -232,13 +233,14 @@ task automatic soft_saturate(int unsigned port, soft_region_t region, int unsign
   soft_threads--;
 endtask
 
-task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0);
+task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0,
+                          int unsigned pending = 2 * PortOutstanding);
   soft_quit = 1'b0;
   for (int p = 0; p < NumPorts; p++) begin
     if (soft_port(p)) begin
       fork
         automatic int unsigned port = p;
-        soft_saturate(port, region, write_pct, narrow_only);
+        soft_saturate(port, region, write_pct, narrow_only, pending);
       join_none
     end
   end
@@ -937,6 +939,84 @@ task automatic test_soft_self_refresh();
   repeat (2000) @(posedge clk);
   test_check(u_maint.first_after(3, CmdSre, srx) < 0, "SRE of rank 3 with SR_EN and SR_REQ clear");
   stop_background();
+  check_max_latency();
+  check_counters();
+endtask
+
+// ===========================================================================
+// sr_ref_busy: PHY master self-refresh in every update slot, rank 3 busy
+// ===========================================================================
+// Every rank must take a REF between each self-refresh exit of an update
+// slot and its entry in the next slot. The device model flags an SRE without
+// one, and the test names the rank and cycles as well.
+localparam int unsigned SrBusySlots = 4;
+localparam int unsigned SrBusyPending = 16;
+
+function automatic void check_ref_between_sr(int unsigned rank);
+  longint srx;
+  longint sre;
+  longint ref_at;
+  srx = u_maint.first_after(rank, CmdSrx, -1);
+  while (srx >= 0) begin
+    sre = u_maint.first_after(rank, CmdSre, srx);
+    if (sre < 0) break;
+    ref_at = u_maint.first_after(rank, CmdRef, srx);
+    test_check(ref_at >= 0 && ref_at < sre, $sformatf(
+               "rank %0d: SRX in cycle %0d and SRE in cycle %0d with no REF between", rank, srx, sre
+               ));
+    srx = u_maint.first_after(rank, CmdSrx, sre);
+  end
+endfunction
+
+task automatic test_sr_ref_busy();
+  /*verilator no_inline_task*/
+  cfg_t         cfg;
+  soft_region_t region;
+  int unsigned  frame;
+  longint       rise;
+
+  cfg                  = make_cfg("h3s1");
+  cfg.refresh.ref_en   = 1'b1;
+  cfg.refresh.upd_slot = 10'd300;
+  frame                = 8 * frame_window(cfg);
+  start_watchdog(40 * frame);
+  check_frame_condition(cfg);
+  bring_up(cfg);
+  if (!SelfRefresh) begin
+    test_fail("sr_ref_busy needs self-refresh, which this build does not have");
+    return;
+  end
+
+  // Rank 3 busy from the start
+  region = '{selects: 1, banks: 8, rows: 4, cols: 16};
+  start_soft(region, 50, 1'b0, SrBusyPending);
+
+  // A self-refresh PHY master request raised between two update slots
+  for (int unsigned slot = 0; slot < SrBusySlots; slot++) begin
+    repeat ($urandom_range(frame / 4, frame / 2)) @(posedge clk);
+    phy_request(1'b1, 4'hF, 1'b1, 4, rise);
+    test_check(rise >= 0, $sformatf("self-refresh PHY master %0d not acknowledged", slot));
+
+    // The exits follow once the request has dropped, within the slot
+    repeat (update_slot_len(cfg)) @(posedge clk);
+    for (int r = 0; r < NumRanks; r++) begin
+      int unsigned entries;
+      int unsigned exits;
+      entries = u_maint.commands(r, CmdSre);
+      exits   = u_maint.commands(r, CmdSrx);
+      test_check(
+          entries == slot + 1 && exits == slot + 1, $sformatf(
+          "rank %0d: %0d SRE and %0d SRX after %0d PHY master requests", r, entries, exits, slot + 1
+          ));
+    end
+  end
+  stop_soft();
+  axi_wait_all(200000);
+
+  $display("sr_ref_busy: %0d soft line accesses, %0d bytes of read data checked",
+           soft_lines_done(), u_sb.model.bytes_checked);
+  test_check(u_sb.model.bytes_checked > 0, "no read data was checked");
+  for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
   check_max_latency();
   check_counters();
 endtask
