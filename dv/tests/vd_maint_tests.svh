@@ -1171,6 +1171,128 @@ task automatic test_init_table();
 endtask
 
 // ===========================================================================
+// init_wake_order: PDX to the ranks that the table leaves with cke low
+// ===========================================================================
+// Map h3s1 uses every rank. The table raises cke on the given ranks only and
+// brings up only those, and the PHY asks for no training. The player must
+// then wake the other ranks one at a time in rank order.
+localparam int unsigned InitOpReset = 2;
+localparam int unsigned InitOpCke = 3;
+localparam int unsigned InitOpZqcl = 5;
+
+// The table of init_case for some ranks, with RESET_n driven low first and a
+// last wait of 300 cycles
+function automatic void init_case_for(logic [NumRanks-1:0] ranks, output logic [31:0] word0[$],
+                                      output logic [31:0] word1[$]);
+  init_case(word0, word1);
+  foreach (word0[e]) begin
+    if (word0[e][2:0] inside {InitOpCke, InitOpMrs, InitOpZqcl}) word0[e][7:4] = ranks;
+  end
+  word1[word1.size()-2] = 32'd300;
+  word0.push_front(32'(InitOpReset));
+  word1.push_front(32'd0);
+endfunction
+
+// Ranks in the order in which their cke rose on the DFI
+int unsigned wake_order[$];
+longint unsigned wake_cycle[$];
+bit wake_watching;
+
+task automatic wake_watch();
+  logic [NumRanks-1:0] cke_q;
+  cke_q         = '0;
+  wake_watching = 1'b1;
+  while (wake_watching) begin
+    @(posedge clk);
+    for (int p = 0; p < NumPhases; p++) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (dfi_out.cmd[p].cke[r] && !cke_q[r]) begin
+          wake_order.push_back(r);
+          wake_cycle.push_back(now_cycle);
+        end
+        cke_q[r] = dfi_out.cmd[p].cke[r];
+      end
+    end
+  end
+endtask
+
+task automatic test_init_wake_order(logic [NumRanks-1:0] raised);
+  /*verilator no_inline_task*/
+  cfg_t               cfg;
+  logic        [31:0] word0   [$];
+  logic        [31:0] word1   [$];
+  logic        [31:0] value;
+  int unsigned        expected[$];
+  int unsigned        woken   [$];
+  string              seen;
+  string              want;
+
+  cfg = make_cfg("h3s1");
+  start_watchdog(60000);
+  init_case_for(raised, word0, word1);
+
+  // Ranks outside the table keep the state of an earlier bring-up
+  reset_both();
+  u_phy.set_timing(cfg.timing);
+  u_phy.set_dfi(cfg.dfi);
+  if (raised[0]) u_phy.g_rank[0].u_dram.require_init();
+  else u_phy.g_rank[0].u_dram.start_initialised();
+  if (raised[1]) u_phy.g_rank[1].u_dram.require_init();
+  else u_phy.g_rank[1].u_dram.start_initialised();
+  if (raised[2]) u_phy.g_rank[2].u_dram.require_init();
+  else u_phy.g_rank[2].u_dram.start_initialised();
+  if (raised[3]) u_phy.g_rank[3].u_dram.require_init();
+  else u_phy.g_rank[3].u_dram.start_initialised();
+  program_cfg(cfg);
+  commit_expect(cfg, CommitOk);
+  foreach (word0[e]) begin
+    reg_write(RegInitTable + 16'(8 * e), word0[e]);
+    reg_write(RegInitTable + 16'(8 * e + 4), word1[e]);
+  end
+
+  wake_order.delete();
+  wake_cycle.delete();
+  fork
+    wake_watch();
+  join_none
+  reg_write(RegCtrl, 32'(1) << CtrlInitStart);
+  for (int i = 0; i < 2000; i++) begin
+    reg_read(RegStatus, value);
+    if (value[2]) break;
+  end
+  repeat (16) @(posedge clk);
+  wake_watching = 1'b0;
+  test_check(value[2] && !value[1], $sformatf("STATUS %08h at the end of the init", value));
+  test_check(value[11:8] == 4'b0000, $sformatf(
+             "STATUS.CKE_LOW %04b with every rank used, expected 0000", value[11:8]));
+  u_maint.set_cke_low(value[11:8]);
+  u_maint.set_ready();
+  reg_write(RegIrqStatus, 32'h3F);
+
+  // The Cke entry first, then one PDX a rank in rank order
+  for (int r = 0; r < NumRanks; r++) if (!raised[r]) expected.push_back(r);
+  seen = "";
+  foreach (wake_order[i]) begin
+    if (i >= $countones(raised)) begin
+      woken.push_back(wake_order[i]);
+      seen = {seen, $sformatf(" %0d (cycle %0d)", wake_order[i], wake_cycle[i])};
+    end else begin
+      test_check(raised[wake_order[i]], $sformatf(
+                 "cke of rank %0d rose before the Cke entry was done", wake_order[i]));
+    end
+  end
+  want = "";
+  foreach (expected[i]) want = {want, $sformatf(" %0d", expected[i])};
+  $display("%s: Cke entry on ranks %04b, then PDX to ranks%s", test_name, raised, seen);
+  test_check(woken == expected, $sformatf("PDX to ranks%s, expected%s", seen, want));
+  for (int r = 0; r < NumRanks; r++) begin
+    test_check(u_maint.commands(r, CmdPdx) == 1, $sformatf(
+               "rank %0d: %0d PDX during the init", r, u_maint.commands(r, CmdPdx)));
+  end
+  check_max_latency();
+endtask
+
+// ===========================================================================
 // cke_low_traffic: hard rank left with CKE low, then used
 // ===========================================================================
 // Map h4 with refresh is committed before the init player runs a table that

@@ -20,6 +20,8 @@ task automatic scrub_tests(input string name, output bit found);
     "target3_single":        test_target3_single();
     "cke_low_traffic":       test_cke_low_traffic();
     "cke_low_commit_init":   test_cke_low_commit_init();
+    "init_wake_order":       test_init_wake_order(4'b0010);
+    "init_wake_order_02":    test_init_wake_order(4'b0101);
     "pd_refresh":            test_pd_refresh();
     "scrub_walk":            test_scrub_walk();
     "soft_scrub_busy":       test_soft_scrub_busy();
