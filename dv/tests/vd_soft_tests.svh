@@ -18,6 +18,7 @@ task automatic soft_tests(input string name, output bit found);
     "soft_age_cap":        test_soft_age_cap();
     "qos_aging":           test_qos_aging();
     "soft_self_refresh":   test_soft_self_refresh();
+    "sr_ref_busy":         test_sr_ref_busy();
     "target1_soft_sat":    test_target1_soft_sat();
     "target3_idle":        test_target3_idle();
     "target4_stream":      test_target4_stream();
@@ -215,14 +216,14 @@ function automatic int unsigned port_pending(int unsigned port);
 `endif
 endfunction
 
-// Random bursts until soft_quit is set, with more bursts waiting than the
-// port accepts, so it never runs dry
+// Random bursts until soft_quit is set, by default with more bursts waiting
+// than the port accepts, so it never runs dry
 task automatic soft_saturate(int unsigned port, soft_region_t region, int unsigned write_pct,
-                             bit narrow_only = 1'b0);
+                             bit narrow_only = 1'b0, int unsigned pending = 2 * PortOutstanding);
   /*verilator no_inline_task*/
   soft_threads++;
   while (!soft_quit) begin
-    if (port_pending(port) < 2 * PortOutstanding) begin
+    if (port_pending(port) < pending) begin
       soft_random_burst(port, $urandom_range(99) < write_pct, region, narrow_only);
     end else begin
       @(posedge clk);
@@ -232,13 +233,14 @@ task automatic soft_saturate(int unsigned port, soft_region_t region, int unsign
   soft_threads--;
 endtask
 
-task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0);
+task automatic start_soft(soft_region_t region, int unsigned write_pct, bit narrow_only = 1'b0,
+                          int unsigned pending = 2 * PortOutstanding);
   soft_quit = 1'b0;
   for (int p = 0; p < NumPorts; p++) begin
     if (soft_port(p)) begin
       fork
         automatic int unsigned port = p;
-        soft_saturate(port, region, write_pct, narrow_only);
+        soft_saturate(port, region, write_pct, narrow_only, pending);
       join_none
     end
   end
@@ -942,6 +944,84 @@ task automatic test_soft_self_refresh();
 endtask
 
 // ===========================================================================
+// sr_ref_busy: PHY master self-refresh in every update slot, rank 3 busy
+// ===========================================================================
+// Every rank must take a REF between each self-refresh exit of an update
+// slot and its entry in the next slot. The device model flags an SRE without
+// one, and the test names the rank and cycles as well.
+localparam int unsigned SrBusySlots = 4;
+localparam int unsigned SrBusyPending = 16;
+
+function automatic void check_ref_between_sr(int unsigned rank);
+  longint srx;
+  longint sre;
+  longint ref_at;
+  srx = u_maint.first_after(rank, CmdSrx, -1);
+  while (srx >= 0) begin
+    sre = u_maint.first_after(rank, CmdSre, srx);
+    if (sre < 0) break;
+    ref_at = u_maint.first_after(rank, CmdRef, srx);
+    test_check(ref_at >= 0 && ref_at < sre, $sformatf(
+               "rank %0d: SRX in cycle %0d and SRE in cycle %0d with no REF between", rank, srx, sre
+               ));
+    srx = u_maint.first_after(rank, CmdSrx, sre);
+  end
+endfunction
+
+task automatic test_sr_ref_busy();
+  /*verilator no_inline_task*/
+  cfg_t         cfg;
+  soft_region_t region;
+  int unsigned  frame;
+  longint       rise;
+
+  cfg                  = make_cfg("h3s1");
+  cfg.refresh.ref_en   = 1'b1;
+  cfg.refresh.upd_slot = 10'd300;
+  frame                = 8 * frame_window(cfg);
+  start_watchdog(40 * frame);
+  check_frame_condition(cfg);
+  bring_up(cfg);
+  if (!SelfRefresh) begin
+    test_fail("sr_ref_busy needs self-refresh, which this build does not have");
+    return;
+  end
+
+  // Rank 3 busy from the start
+  region = '{selects: 1, banks: 8, rows: 4, cols: 16};
+  start_soft(region, 50, 1'b0, SrBusyPending);
+
+  // A self-refresh PHY master request raised between two update slots
+  for (int unsigned slot = 0; slot < SrBusySlots; slot++) begin
+    repeat ($urandom_range(frame / 4, frame / 2)) @(posedge clk);
+    phy_request(1'b1, 4'hF, 1'b1, 4, rise);
+    test_check(rise >= 0, $sformatf("self-refresh PHY master %0d not acknowledged", slot));
+
+    // The exits follow once the request has dropped, within the slot
+    repeat (update_slot_len(cfg)) @(posedge clk);
+    for (int r = 0; r < NumRanks; r++) begin
+      int unsigned entries;
+      int unsigned exits;
+      entries = u_maint.commands(r, CmdSre);
+      exits   = u_maint.commands(r, CmdSrx);
+      test_check(
+          entries == slot + 1 && exits == slot + 1, $sformatf(
+          "rank %0d: %0d SRE and %0d SRX after %0d PHY master requests", r, entries, exits, slot + 1
+          ));
+    end
+  end
+  stop_soft();
+  axi_wait_all(200000);
+
+  $display("sr_ref_busy: %0d soft line accesses, %0d bytes of read data checked",
+           soft_lines_done(), u_sb.model.bytes_checked);
+  test_check(u_sb.model.bytes_checked > 0, "no read data was checked");
+  for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
+  check_max_latency();
+  check_counters();
+endtask
+
+// ===========================================================================
 // target1_soft_sat: hard bounds with both soft ports saturating rank 3
 // ===========================================================================
 // Refresh, power-down of every rank and, in the full build, scrubbing are on.
@@ -1096,31 +1176,42 @@ endtask
 // target4_stream: sequential soft streams with 30 % writes
 // ===========================================================================
 // Each port streams 8-line INCR bursts through its own part of rank 3, and
-// three bursts in ten are writes. Refresh runs and the hard ports are idle.
-// Utilization is soft data bursts per cycle, and the peak is one per cycle.
-task automatic soft_stream(int unsigned port, longint unsigned first_line, int unsigned bursts);
+// each burst of each stream is a write with probability 0.3, drawn for the
+// two streams apart so that their writes do not line up. Refresh runs and
+// the hard ports are idle. The peak is one rank-3 data burst per cycle.
+localparam int unsigned StreamBursts = 300;
+localparam int unsigned StreamOutstanding = 16;
+localparam int unsigned StreamWritePct = 30;
+localparam int unsigned StreamSkip = 300;
+localparam int unsigned StreamWindow = 3000;
+
+// The second stream starts two bank groups away from the first
+localparam longint unsigned StreamSecond = (64'd1 << 20) + 256;
+
+task automatic soft_stream(int unsigned port, longint unsigned first_line, bit writes[$]);
   soft_threads++;
-  for (int unsigned i = 0; i < bursts; i++) begin
+  foreach (writes[i]) begin
     addr_t addr;
+    while (port_pending(port) >= StreamOutstanding) @(posedge clk);
     addr = port_line(port, first_line + 8 * i);
-    if ((3 * i) % 10 < 3) soft_write(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 1'b0, 4'd0);
+    if (writes[i]) soft_write(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 1'b0, 4'd0);
     else soft_read(port, 8'(i % 4), addr, 8'd15, 3'd5, BurstIncr, 4'd0);
   end
   axi_wait(port, 400000);
   soft_threads--;
 endtask
 
-// The second stream starts two bank groups away from the first
-localparam int unsigned StreamBursts = 300;
-localparam longint unsigned StreamSecond = (64'd1 << 20) + 256;
-
 task automatic test_target4_stream();
   /*verilator no_inline_task*/
   cfg_t            cfg;
+  bit              writes     [2] [$];
+  int unsigned     write_count[2];
   longint unsigned from;
   longint unsigned upto;
+  longint unsigned first_end;
   int unsigned     running;
   int unsigned     bursts;
+  int unsigned     checked;
   real             util;
 
   cfg = soft_refresh_cfg("h3s1");
@@ -1128,38 +1219,55 @@ task automatic test_target4_stream();
   start_watchdog(300000);
   bring_up(cfg);
 
+  // Write placement of both streams
+  for (int s = 0; s < 2; s++) begin
+    write_count[s] = 0;
+    for (int unsigned i = 0; i < StreamBursts; i++) begin
+      writes[s].push_back($urandom_range(99) < StreamWritePct);
+      write_count[s] += writes[s][i];
+    end
+    $display("target 4: stream of port %0d has %0d writes in %0d bursts", 6 + s, write_count[s],
+             StreamBursts);
+  end
+
   // Lines of both streams written first, so every read is checked
   for (int unsigned i = 0; i < 8 * StreamBursts; i += 16) begin
     soft_write(6, 8'hF1, port_line(6, i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
     soft_write(7, 8'hF1, port_line(7, StreamSecond + i), 8'd31, 3'd5, BurstIncr, 1'b0, 4'd0);
   end
   axi_wait_all(200000);
+  checked = u_sb.model.bytes_checked;
 
+  // Both streams, measured after the first cycles
   u_bound.cas_log.delete();
   u_bound.log_cas = 1'b1;
+  from            = u_bound.cycle + StreamSkip;
+  upto            = from + StreamWindow;
   fork
-    soft_stream(6, 0, StreamBursts);
-    soft_stream(7, StreamSecond, StreamBursts);
+    soft_stream(6, 0, writes[0]);
+    soft_stream(7, StreamSecond, writes[1]);
   join_none
   #0;
   running = soft_threads;
   wait (soft_threads < running);
-  upto = u_bound.cycle - CmdDelay - 40;
+  first_end = u_bound.cycle;
   wait (soft_threads == 0);
   u_bound.log_cas = 1'b0;
 
-  from            = (u_bound.cas_log.size() > 0) ? u_bound.cas_log[0].cycle + 200 : 0;
   bursts          = 0;
   foreach (u_bound.cas_log[i]) begin
     if (u_bound.cas_log[i].rank == 3 && u_bound.cas_log[i].cycle >= from
         && u_bound.cas_log[i].cycle < upto)
       bursts++;
   end
-  util = (upto > from) ? real'(bursts) / real'(upto - from) : 0.0;
+  util = real'(bursts) / real'(StreamWindow);
   $display("target 4: rank 3 data bursts %0d in %0d cycles, %0.1f %% of peak", bursts,
-           upto > from ? upto - from : 0, 100.0 * util);
+           StreamWindow, 100.0 * util);
   $display("target 4: target at least 70 %% of peak");
-  test_check(upto > from + 2000, "measurement window shorter than 2000 cycles");
+
+  test_check(first_end > upto + CmdDelay, $sformatf(
+             "a stream ended in cycle %0d, before the window's end in cycle %0d", first_end, upto));
+  test_check(u_sb.model.bytes_checked > checked, "no read data of the streams was checked");
   test_check(util >= 0.70, $sformatf("soft stream utilization %0.3f below 0.70", util));
   check_counters();
 endtask
