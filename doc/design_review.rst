@@ -828,3 +828,102 @@ different banks, and removing either bank compare fails an assertion of
 ``unit_soft`` in BUILD=min. The write line placement writes a placed line
 either in the first cycle without a fetch or not at all when its own fetch
 takes it from the line register, and never writes the buffer during a fetch.
+
+11 REF after a self-refresh exit and the init wake order
+========================================================
+
+Two changes were read by a reviewer who had no part in them. In the first,
+vd_ref keeps a flag per rank that an SRX on the DFI sets and a REF on the
+DFI clears. A soft rank with the flag set wants a refresh slot even while
+busy, once tXSDLL has passed and while its credit is above -8, and goes
+after the ranks at a credit of 8 or more and before the others. With
+REF_EN set, a PHY master request that asks for self-refresh waits for a
+later update slot while a rank whose STATUS.CKE_LOW bit is clear has the
+flag set. In the second, the init player wakes the used ranks that the
+table left with cke low one at a time in rank order. The cases were worked
+through the RTL and run on probe benches of vd_ref and of the top level,
+with map h3s1, the DDR4-3200 set, SR_REQ[3] set, REF_EN and ZQ_EN set and
+UPD_SLOT 390. The findings and the cases that hold are below, with s the
+cycle in which the update sequencer starts its slot.
+
+.. list-table:: Post-exit REF and init wake review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - Rank 3 is in its own self-refresh and a PHY master request with
+       dfi_phymstr_state_sel high is up from s - 24. A soft read wakes
+       rank 3 so that its SRX is decided in cycle s - 1, s or s + 1. The
+       wait is read from srx_owed_q in cycle s, which holds only the SRX
+       commands decided up to s - 2, so the request is taken. The slot's
+       PREA to rank 3 waits for tXS, and its SRE follows 144 to 150 cycles
+       after the SRX with no REF in between. All three trials failed
+       a_ref_before_update_sre and the maintenance monitor's check of a
+       REF between SRX and SRE. An own SRX is not held back by announced
+       holds, and one registered before the hold is still decided in
+       s + 1.
+     - high
+     - Open. The update sequencer checks the wait again once every PREA is
+       done, before it offers the SRE. If a rank owes the REF then, the slot
+       goes on without the PHY master and does not acknowledge it. Every SRX
+       decided up to s + 1 is in srx_owed_q by then, because the PREA of
+       its rank waits for tXS.
+     - none
+   * - 2
+     - The PHY master request of finding 1 is held high. In every frame a
+       soft read reaches rank 3 300 cycles before window 1, so its SRX is
+       about 290 cycles before the slot. Rank 3 takes its REF in window 3
+       to 6, and SR_REQ puts it back into self-refresh before the next
+       read. The request was held back at all 12 update slots of 12 frames
+       and taken at the first slot of a frame without a read. The wait has
+       no bound, and section 14.3 gives the PHY none. Before the change the
+       request was taken at the next slot.
+     - medium
+     - Open. While a self-refresh PHY master request is held back, soft
+       ranks take no self-refresh entry, so each rank can owe at most one
+       more REF, and section 14.3 states the bound that follows. The other
+       way is to let the update slot issue the owed REF after its PREA,
+       which lengthens the slot by W_pa + tRFC for each owing rank.
+     - none
+   * - 3
+     - Credit limits. An owing soft rank is busy at a credit of 7 or 8, or
+       idle at -8, and two soft ranks owe at once.
+     - none
+     - Holds. The new tier needs a credit above -8, so no REF takes a rank
+       below -8, and ranks at 8 or more still go first, so none passes 8. A
+       rank at -8 takes its REF in its own window, where the credit counts
+       up (window 6 for rank 3 on the probe). Each owing rank has its REF
+       within a frame.
+     - unit_ref (busy and idle credit checks, a_credit_floor)
+   * - 4
+     - Power states and settings. The update slot's own SRX, a rank in its
+       own self-refresh during that slot, a rank in power-down, a rank
+       with STATUS.CKE_LOW set, REF_EN clear, and a commit that makes an
+       owing rank hard.
+     - none
+     - Holds. The slot's SRX sets the flag of every rank that it woke. A
+       rank in its own self-refresh takes the slot's SRE and SRX without a
+       command and is never flagged, because vd_pwr enters only after the
+       REF. The refresh slot wakes a rank in power-down for its REF. Ranks
+       with STATUS.CKE_LOW set are left out of the wait. With REF_EN clear
+       the request is taken, as section 14.9 states. A hard rank has the
+       REF in its own slot within a frame. Hard slots, T_slot(r) and the
+       sources of make bound are not changed.
+     - unit_ref, soft_self_refresh, self_refresh
+   * - 5
+     - Init wake with 0, 1, 2 or 3 ranks left, an acknowledge in the cycle
+       of the next offer, and a reset in mid-wake.
+     - none
+     - Holds. With no rank left the player ends in the first wake cycle.
+       Otherwise the lowest rank is offered. In the cycle of its
+       acknowledge the mask becomes empty and the next rank is offered, so
+       only one PDX is outstanding at a time, and the player ends one cycle
+       after the last acknowledge. A reset clears wake_q together with the
+       rest of the player and the power unit's request register, so no PDX
+       is left to be acknowledged.
+     - unit_init (wake_rank1 with three ranks, wake_ranks02 with two)
