@@ -2180,9 +2180,11 @@ number of data bursts times 4 nCK over the nCK of the measurement window.
      - Both soft ports streaming sequential bursts with 30 percent writes.
        Peak is one line per cycle. Map h3s1 with REF_EN set, hard ports idle
        and the settings of section 16.6. Each of ports 6 and 7 streams
-       sequential bursts, the two streams starting two bank groups apart in
-       rank 3. Utilization is the number of rank-3 bursts over a window of
-       at least 2000 cycles.
+       sequential INCR bursts of eight lines, with up to 16 bursts
+       outstanding, the two streams starting two bank groups apart in rank
+       3. Each burst of each stream is a write with probability 0.3, drawn
+       independently for every burst and stream. Utilization is the number
+       of rank-3 bursts over 3000 cycles after the first 300.
 
 Under bursts the device timing bounds the residency of target 3. In
 ``target3_burst`` each soft port posts one 1 KiB INCR burst every 352
@@ -2235,9 +2237,9 @@ every burst finds its rows open and 201 nCK when none does. Refresh adds
 about 24 nCK per period (44 nCK for a slot with REF, 720 nCK for a slot with
 REF and ZQCS, one slot in four). The budget is therefore 203 to 225 nCK, a
 residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
-margin per period. The test measures 77.7 percent in the full build and
+margin per period. The test measures 79.1 percent in the full build and
 72.4 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
-awake time of about 314 and 389 nCK per period, 89 to 186 nCK over the
+awake time of about 294 and 389 nCK per period, 69 to 186 nCK over the
 budget. A trace of the rank's commands over the 84 periods of the test
 shows where the time goes. PDE follows the last CAS by exactly tRDPDEN or
 tWRPDEN, and PDX to the first CAS takes about 33 nCK, as the budget gives.
@@ -3213,11 +3215,11 @@ below.
      - Value
      - Effect
    * - AGE_CAP
-     - 16
-     - A line may be passed by 16 younger lines
+     - 128
+     - A line may be passed by 128 younger lines
    * - WR_HIGH
-     - 16
-     - Drain starts at 16 writes of the rank
+     - 24
+     - Drain starts at 24 writes of the rank
    * - WR_LOW
      - 8
      - Drain ends at 8 writes of the rank
@@ -3225,3 +3227,9 @@ below.
      - 64
      - One QoS level gained every 64 cycles
 
+A sequential stream of target 4 keeps its lines in one bank group, so a
+drain of one stream's writes runs at tCCD_L, half the rate of a drain that
+alternates between the writes of both streams. WR_HIGH 24 and AGE_CAP 128
+keep the writes of one stream waiting until a write burst of the other
+stream arrives, rather than letting them age and leave a few at a time with
+a bus turnaround each.

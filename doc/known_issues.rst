@@ -27,7 +27,7 @@ The table lists the tests that fail on this version.
      - Reason
    * - ``target3_burst`` seed 1, full build and BUILD=min
      - Target 3 is missed under this idle pattern, a 1 KiB burst per soft
-       port every 352 cycles. CKE-low residency of rank 3 is 74.7 % in
+       port every 352 cycles. CKE-low residency of rank 3 is 75.8 % in
        the full build and 71.3 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst SEED=1``). The map of the test places the 16 lines
@@ -36,7 +36,7 @@ The table lists the tests that fail on this version.
        caps the residency near 81.5 % (section 13 of the specification).
    * - ``target3_burst_bg`` seed 1, full build and BUILD=min
      - The same burst pattern on a soft map that spreads consecutive lines
-       over the four bank groups. CKE-low residency of rank 3 is 77.7 % in
+       over the four bank groups. CKE-low residency of rank 3 is 79.1 % in
        the full build and 72.4 % in BUILD=min against 85 %, with no
        wide-register load in an idle cycle (``make test
        TEST=target3_burst_bg SEED=1``). Section 13 of the specification
