@@ -828,3 +828,130 @@ different banks, and removing either bank compare fails an assertion of
 ``unit_soft`` in BUILD=min. The write line placement writes a placed line
 either in the first cycle without a fetch or not at all when its own fetch
 takes it from the line register, and never writes the buffer during a fetch.
+
+11 Register handshake resets
+============================
+
+The register handshake between the APB and core domains was redesigned so
+that no reset acts on a flop of the other domain, and it was read by a
+reviewer who had no part in it. After either reset the APB side holds link
+low until the core's copy of it returns low through link_seen, and after a
+core reset the core keeps alive low until it has seen link low. The reviewer
+worked resets of each domain through every state of vd_csr_apb and of the
+core's access, at APB clock periods from 0.5 to 16 ns against the 2.5 ns core
+clock. A copy of the ``unit_csr`` bench was also run, in which the two resets
+overlap in either order and the master drops PSEL as presetn_i falls. The
+findings and the cases that hold are listed in the table below.
+
+.. list-table:: Register handshake reset review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - APB clock 16 ns. presetn_i is low from 247.0 to 249.0 ns. A write to
+       SOFT has its setup phase sampled at 278 ns, the edge that releases the
+       APB side's internal reset, and rst_ni pulses low from 279.0 to
+       279.2 ns. The core leaves reset at 283.75 ns, finds link still low
+       from the APB reset and raises alive at 291.25 ns, before the APB
+       side's synchronizer takes its first sample at 294 ns. The APB side
+       never reads alive low, restores the handshake and passes the held
+       write, which the core executes at 401.25 ns. PREADY comes with
+       PSLVERR clear and SOFT reads back the value written, although an
+       access in flight at a core reset must never be executed after it
+       (interface specification, section 2.1). The alive line is stretched
+       only while link is high, so the APB side misses a core reset whenever
+       link is already low and its synchronizer is held in reset or samples
+       too rarely. The overlap bench hit the case in 3
+       of 800 runs at APB clock periods of 8 to 15 ns.
+     - medium
+     - Open. The APB side should return a line of its own that it raises
+       once its copy of alive reads low and drops as it raises link, and the
+       core should keep alive low until it has seen that line high and link
+       low. The held access is then refused. ``test_reset_race`` should also
+       overlap the two resets.
+     - none
+   * - 2
+     - APB clock 8 ns. rst_ni is held low for over 200 ns and presetn_i
+       pulses low for 2 ns inside it. The first access after presetn_i rises
+       is refused with PSLVERR after 3 wait states (10 of 10 runs), whereas
+       sections 2.1 and 8.1 promise PREADY in the first access-phase cycle
+       from the fourth pclk_i edge after the core reset. The APB side's copy
+       of alive reads set until two edges after its own reset, as intended,
+       so that an APB reset alone never refuses an access.
+     - low
+     - Open. Sections 2.1 and 8.1 should count from the fourth pclk_i edge
+       after the core reset is asserted or the fifth after presetn_i rises,
+       whichever is later.
+     - none
+   * - 3
+     - APB clock 8 ns, core reset 100 ns. An access presented in the first
+       pclk_i cycle after the core leaves reset is refused with PSLVERR in
+       20 of 20 runs. Section 2.1 says that such an access is handled
+       normally, while its own list says that accesses are refused until the
+       APB side has seen the core leave reset. The core raises alive three
+       clk_i cycles after it leaves reset, and the APB side reads it two
+       pclk_i edges later.
+     - low
+     - Open. The sentence should be kept for the AXI ports and the APB reset
+       only.
+     - none
+   * - 4
+     - The request word is loaded on the pclk_i edge that raises req, and the
+       core takes it on the third clk_i edge after req first reaches the
+       synchronizer. Its path to acc_q may therefore be at most about two
+       clk_i periods (5 ns) longer than that of req, and the response word's
+       path to prdata_q at most two pclk_i periods longer than that of ack.
+       syn/vd_ddrc.sdc places the two clocks in asynchronous groups and sets
+       no maximum delay, so neither path is timed. Its comment says that the
+       word is loaded before the request rises, which the RTL no longer
+       does.
+     - low
+     - Open. Both paths should be timed to one period of the receiving
+       clock (set_max_delay -datapath_only, which the asynchronous clock
+       groups must not override), and the comment corrected.
+     - none
+   * - 5
+     - APB reset alone, in each of ApbLink, ApbIdle, ApbWait and ApbRelease
+       and each core state, with pulses from 0.05 ns. link stays low until
+       link_seen reads low, so a pulse shorter than two clk_i edges still
+       reaches the core. A request that the core takes before it sees link
+       low runs to AccAck and leaves it as req reads low. Its ack falls at
+       least one clk_i cycle before ready rises again, so it never answers a
+       later access.
+     - holds
+     - No refusal, hang or lost write in 655 APB resets of the overlap
+       bench.
+     - unit_csr (test_apb_reset, test_reset_race), reset_apb
+   * - 6
+     - Core reset alone, in each of AccIdle, AccDecode, AccExec and AccAck
+       and each APB state. While link is high, alive stays low until the APB
+       side has dropped link, so a pulse of 0.05 ns is still seen. An access
+       in ApbWait ends with PSLVERR, or with its response if ack was already
+       in the synchronizer. req_sync and link_sync reset to one and ready
+       waits until both have been seen, so the request is not taken again.
+     - holds
+     - No access executed twice or after its reset in 673 core resets of
+       the overlap bench.
+     - unit_csr (test_core_reset, test_core_reset_short, test_reset_race),
+       reset_core
+   * - 7
+     - 'clear' rewrites the request word while the core might take it.
+     - holds
+     - clear follows a low link_seen. A take needs link_sync and ready set
+       again, at least three clk_i edges after link rises, and a new req,
+       whose word is loaded on its own edge. A stale word is never taken.
+     - unit_csr (a_payload_held, test_reset_race)
+   * - 8
+     - Synthesis gives the APB state register another encoding.
+     - holds
+     - req and link are the flops of state bits 0 and 1, so neither can
+       glitch. The synthesis script sets no state encoding, so the codes
+       stay as written. A one-hot code would make link the OR of three
+       flops, whose low glitch between ApbIdle and ApbWait would clear ready
+       and end the access with PSLVERR.
+     - none
