@@ -86,6 +86,8 @@ module vd_csr
   csr_rsp_t rsp_q;
   logic     req_sync;
   logic     link_sync;
+  logic     down;
+  logic     down_sync;
 
   vd_csr_apb u_apb (
     .pclk_i      (pclk_i),
@@ -101,6 +103,7 @@ module vd_csr
     .pslverr_o   (pslverr_o),
     .req_o       (req),
     .link_o      (link),
+    .down_o      (down),
     .req_data_o  (req_data),
     .core_alive_i(alive_q),
     .core_ready_i(ready_q),
@@ -135,6 +138,18 @@ module vd_csr
     .q_o   (link_sync)
   );
 
+  // Reads as clear after a core reset, so a high value is a sample taken
+  // since the reset.
+  vd_sync #(
+    .Width     (1),
+    .ResetValue(1'b0)
+  ) u_sync_down (
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .d_i   (down),
+    .q_o   (down_sync)
+  );
+
   typedef enum logic [1:0] {
     AccIdle,
     AccDecode,
@@ -153,16 +168,17 @@ module vd_csr
   logic       [31:0] rdata;
   logic              err;
 
-  // alive_q rises once the core has seen the link low after its reset, so
-  // the APB side cannot miss a core reset however short. The core is ready
-  // once it has also seen the link up and the request line low.
+  // alive_q rises once the core has seen the link low and the APB side's
+  // report of alive low after its reset, so the APB side cannot miss a core
+  // reset however short, whatever its own reset does meanwhile. The core is
+  // ready once it has also seen the link up and the request line low.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       alive_q <= 1'b0;
       ready_q <= 1'b0;
     end else begin
       if (!link_sync) begin
-        alive_q <= 1'b1;
+        alive_q <= alive_q || down_sync;
         ready_q <= 1'b0;
       end else if (alive_q && acc_state_q == AccIdle && !req_sync) begin
         ready_q <= 1'b1;
@@ -458,6 +474,7 @@ module vd_csr
   `VD_ASSERT(a_ack_in_ack_state, ack_q == (acc_state_q == AccAck), clk_i, rst_ni)
   `VD_ASSERT(a_take_when_idle, take |-> !ack_q, clk_i, rst_ni)
   `VD_ASSERT(a_ready_when_alive, ready_q |-> alive_q, clk_i, rst_ni)
+  `VD_ASSERT(a_alive_after_down, $rose(alive_q) |-> $past(down_sync && !link_sync), clk_i, rst_ni)
   `VD_ASSERT(a_ack_until_release, ack_q && req_sync |=> ack_q, clk_i, rst_ni)
   `VD_ASSERT(a_ack_after_exec, $rose(ack_q) |-> $past(exec), clk_i, rst_ni)
   `VD_ASSERT(a_one_unit_hit, $onehot0({cfg_hit, log_hit, init_sel}) || !exec, clk_i, rst_ni)

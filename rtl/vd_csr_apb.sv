@@ -24,6 +24,7 @@ module vd_csr_apb
     // Request towards the core
     output logic     req_o,
     output logic     link_o,
+    output logic     down_o,
     output csr_req_t req_data_o,
 
     // Core side, unsynchronised
@@ -163,6 +164,19 @@ module vd_csr_apb
     end
   end
 
+  // Returns the core's alive line inverted, as last read. After a reset the
+  // core stays down until it reads this line high, so a core reset that the
+  // synchronizer never sampled still holds back an access kept waiting here.
+  logic down_q;
+
+  always_ff @(posedge pclk_i or negedge apb_rst_n) begin
+    if (!apb_rst_n) begin
+      down_q <= 1'b0;
+    end else begin
+      down_q <= !core_alive;
+    end
+  end
+
   // The word has no asynchronous reset, because the core may be taking it
   // when presetn_i falls. It is cleared as the link comes up, when the core
   // has seen the link low and takes nothing until it sees it high.
@@ -176,6 +190,7 @@ module vd_csr_apb
 
   assign req_o      = state_q[0];
   assign link_o     = state_q[1];
+  assign down_o     = down_q;
   assign req_data_o = req_data_q;
   assign pready_o   = pready_q;
   assign pslverr_o  = pslverr_q;
