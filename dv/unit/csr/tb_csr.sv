@@ -80,17 +80,20 @@ module tb_csr;
 
   initial forever #1.25 clk = ~clk;
 
+  // APB clock from 125 MHz down to 25 MHz, and now and then far slower
+  function automatic real apb_half_period();
+    if ($urandom_range(0, 7) == 0) begin
+      return real'($urandom_range(20000, 60000)) / 1000.0;
+    end
+    return real'($urandom_range(4000, 20000)) / 1000.0;
+  endfunction
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) begin
       seed = 1;
     end
     void'($urandom(seed));
-    // Mostly slower than the core, sometimes several times faster
-    if ($urandom_range(0, 3) == 0) begin
-      pclk_half = real'($urandom_range(250, 1000)) / 1000.0;
-    end else begin
-      pclk_half = real'($urandom_range(1000, 7450)) / 1000.0;
-    end
+    pclk_half = apb_half_period();
     if ($value$plusargs("PCLK_HALF_PS=%d", pclk_half_ps)) begin
       pclk_half = real'(pclk_half_ps) / 1000.0;
     end
@@ -174,6 +177,12 @@ module tb_csr;
   // ===========================================================================
   // APB master and check counts
   // ===========================================================================
+  int unsigned presetn_falls = 0;
+
+  always @(negedge apb_bus.presetn) begin
+    presetn_falls++;
+  end
+
   class tb_csr_apb_master;
     virtual tb_csr_apb_if vif;
     int unsigned          timeout;
@@ -197,16 +206,19 @@ module tb_csr;
       end
     endfunction
 
-    // One transfer. It is abandoned when presetn falls.
+    // One transfer. It is abandoned when presetn falls at any time after
+    // PSEL rises, also before the access phase.
     task xfer(input bit write, input logic [15:0] addr, input logic [31:0] data,
               input logic [3:0] strb, output logic [31:0] rdata, output bit err,
               output bit aborted);
       int unsigned waits;
+      int unsigned falls;
       realtime     start;
       waits   = 0;
       aborted = 1'b0;
       @(posedge vif.pclk);
       start = $realtime;
+      falls = presetn_falls;
       vif.psel    <= 1'b1;
       vif.penable <= 1'b0;
       vif.pwrite  <= write;
@@ -215,10 +227,16 @@ module tb_csr;
       vif.pstrb   <= write ? strb : 4'h0;
       vif.pprot   <= 3'($urandom);
       @(posedge vif.pclk);
+      if (!vif.presetn || presetn_falls != falls) begin
+        vif.psel    <= 1'b0;
+        vif.penable <= 1'b0;
+        aborted = 1'b1;
+        return;
+      end
       vif.penable <= 1'b1;
       forever begin
         @(posedge vif.pclk or negedge vif.presetn);
-        if (!vif.presetn) begin
+        if (!vif.presetn || presetn_falls != falls) begin
           aborted = 1'b1;
           break;
         end
@@ -2021,9 +2039,13 @@ module tb_csr;
       check(apb_master.max_waits < ApbTimeout, "no access hung");
       check(dram_reset_n == 1'b0 && stop == 1'b0 && cfg === '0, "outputs in core reset");
 
-      // Release, then access from the first APB cycle on
+      // Release, then access from the first APB cycle after the core leaves
+      // reset, which is refused until the APB side reads alive
       @(posedge pclk);
       rst_raw_n = 1'b1;
+      wait (rst_core_n);
+      apb(1'b0, RegId, 32'h0, 4'h0, data, err, aborted);
+      check(err, "access just after a core reset completed without PSLVERR");
       wait_core_alive(20, refused);
       shadow_regs.delete();
       active_model    = '0;
@@ -2076,6 +2098,19 @@ module tb_csr;
     end
     check(apb_master.max_waits == 0, $sformatf(
           "refused access took %0d wait states", apb_master.max_waits));
+
+    // APB reset inside the core reset, setup phase on the fifth pclk edge
+    // after presetn rises
+    @(posedge pclk);
+    #(pclk_half / 2.0);
+    apb_bus.presetn = 1'b0;
+    #(pclk_half / 2.0);
+    apb_bus.presetn = 1'b1;
+    repeat (3) @(posedge pclk);
+    apb(1'b0, RegStatus, 32'h0, 4'h0, data, err, aborted);
+    check(err && !aborted, "access refused after an APB reset inside a core reset");
+    check(apb_master.max_waits == 0, $sformatf(
+          "refused access after an APB reset took %0d wait states", apb_master.max_waits));
     apb_master.max_waits = waits_before;
     rst_raw_n            = 1'b1;
   endtask
@@ -2119,72 +2154,98 @@ module tb_csr;
     end
   end
 
-  // One reset of either domain at a random time from the setup phase of a
-  // write to well after its end, so it also meets an idle handshake. The APB
-  // clock takes a new period for each run.
+  // Pulse of one reset after a delay
+  task automatic reset_pulse(bit core, real delay, real width);
+    #(delay);
+    if (core) rst_raw_n = 1'b0;
+    else apb_bus.presetn = 1'b0;
+    #(width);
+    if (core) rst_raw_n = 1'b1;
+    else apb_bus.presetn = 1'b1;
+  endtask
+
+  // Short pulses and pulses over several cycles of either clock
+  function automatic real reset_width();
+    if ($urandom_range(0, 1)) begin
+      return real'($urandom_range(50, 3000)) / 1000.0;
+    end
+    return real'($urandom_range(3000, 40000)) / 1000.0;
+  endfunction
+
+  // A reset of either domain, or of both in either order, at a random time
+  // from the setup phase of a write to well after its end, so it also meets
+  // an idle handshake. When both are reset, the second often lands while the
+  // handshake recovers from the first. The APB clock takes a new period for
+  // each run.
   task automatic test_reset_race();
     logic        [31:0] data;
     bit                 err;
     bit                 aborted;
-    bit                 core;
+    int unsigned        kind;
     int unsigned        number;
     int unsigned        refused;
-    int unsigned        resets    [2];
+    int unsigned        kinds     [3];
+    real                delay     [2];
+    real                width     [2];
     real                seed_half;
     seed_half               = pclk_half;
     race_on                 = 1'b1;
     tb_csr_pkg::sync_jitter = 1'b1;
-    resets                  = '{0, 0};
+    kinds                   = '{0, 0, 0};
     for (int n = 0; n < RaceRuns; n++) begin
-      if ($urandom_range(0, 3) == 0) begin
-        pclk_half = real'($urandom_range(250, 1000)) / 1000.0;
-      end else begin
-        pclk_half = real'($urandom_range(1000, 7450)) / 1000.0;
-      end
-      core = 1'($urandom_range(0, 1));
-      resets[core]++;
+      pclk_half = apb_half_period();
+      kind      = $urandom_range(0, 2);
+      kinds[kind]++;
       race_started++;
       number = race_started;
+
+      // Index 0 is the APB reset and index 1 the core reset
+      for (int r = 0; r < 2; r++) begin
+        delay[r] = 1.5 * reset_delay();
+        width[r] = reset_width();
+      end
+      if (kind == 2 && $urandom_range(0, 1)) begin
+        if ($urandom_range(0, 1)) begin
+          delay[1] = delay[0] + width[0] + reset_delay() / 2.0;
+        end else begin
+          delay[0] = delay[1] + width[1] + reset_delay() / 2.0;
+        end
+      end
+
       fork
         apb(1'b1, RegSoft, number, 4'hF, data, err, aborted);
-        begin
-          #(1.5 * reset_delay());
-          if (core) rst_raw_n = 1'b0;
-          else apb_bus.presetn = 1'b0;
-        end
+        if (kind != 1) reset_pulse(1'b0, delay[0], width[0]);
+        if (kind != 0) reset_pulse(1'b1, delay[1], width[1]);
       join
-      if (!core) begin
-        apb_bus.psel    <= 1'b0;
-        apb_bus.penable <= 1'b0;
-      end
       if (!aborted && !err) begin
-        check(race_done.exists(number), $sformatf("write %0d answered OKAY but not executed", number
+        check(race_done.exists(number), $sformatf(
+              "write %0d answered OKAY but not executed (kind %0d, pclk %0.3f ns)",
+              number,
+              kind,
+              2.0 * pclk_half
               ));
       end
 
-      // Short pulses and pulses over several cycles of either clock
-      if ($urandom_range(0, 1)) begin
-        #(real'($urandom_range(100, 3000)) / 1000.0);
-      end else begin
-        #(real'($urandom_range(3000, 40000)) / 1000.0);
-      end
-      if (core) rst_raw_n = 1'b1;
-      else apb_bus.presetn = 1'b1;
-
       // The bus recovers, and the register holds the last write executed
       wait_core_alive(60, refused);
-      rd_check(RegSoft, race_soft, "SOFT after a reset race");
+      rd_check(RegSoft, race_soft, $sformatf(
+               "SOFT after a reset race (kind %0d, pclk %0.3f ns)", kind, 2.0 * pclk_half));
     end
-    $display("tb_csr: reset race, %0d core and %0d APB resets, %0d of %0d writes executed",
-             resets[1], resets[0], race_done.size(), race_started);
+    $display(
+        "tb_csr: reset race, %0d APB, %0d core and %0d double resets, %0d of %0d writes executed",
+        kinds[0], kinds[1], kinds[2], race_done.size(), race_started);
     check(race_done.size() > RaceRuns / 4 && race_done.size() < RaceRuns, $sformatf(
           "reset race executed %0d of %0d writes", race_done.size(), RaceRuns));
     tb_csr_pkg::sync_jitter = 1'b0;
     race_on                 = 1'b0;
     pclk_half               = seed_half;
+    core_reset_clean();
+  endtask
 
-    // Leave the core as the tests after this one expect it
-    rst_raw_n               = 1'b0;
+  // Leave the core as the tests after a reset test expect it
+  task automatic core_reset_clean();
+    int unsigned refused;
+    rst_raw_n = 1'b0;
     repeat (4) @(posedge pclk);
     rst_raw_n = 1'b1;
     wait_core_alive(60, refused);
@@ -2192,6 +2253,52 @@ module tb_csr;
     active_model    = '0;
     init_done_model = 0;
     clear_expected_counts();
+  endtask
+
+  // A core reset while the APB side leaves its own reset. The APB pulse takes
+  // the link down, the setup phase of a write is sampled on the edge that
+  // releases the APB side, and a 0.2 ns core pulse follows 1 ns later. The
+  // core is alive again before the APB synchronizer takes its first sample,
+  // so only the returned line tells the APB side of the core reset. The write
+  // must be refused and never executed.
+  task automatic test_reset_recovery();
+    logic        [31:0] data;
+    bit                 err;
+    bit                 aborted;
+    int unsigned        refused;
+    real                seed_half;
+    seed_half = pclk_half;
+    pclk_half = 8.0;
+    repeat (4) @(posedge pclk);
+    wr(RegSoft, 32'h1111);
+    race_on      = 1'b1;
+    race_started = race_last + 1;
+
+    @(posedge pclk);
+    #1.0;
+    apb_bus.presetn = 1'b0;
+    #2.0;
+    apb_bus.presetn = 1'b1;
+    fork
+      apb(1'b1, RegSoft, race_started, 4'hF, data, err, aborted);
+      begin
+        repeat (2) @(posedge pclk);
+        #1.0;
+        rst_raw_n = 1'b0;
+        #0.2;
+        rst_raw_n = 1'b1;
+      end
+    join
+    check(!aborted && err, $sformatf(
+          "write held over a core reset in APB reset recovery: PSLVERR %0d, abandoned %0d",
+          err,
+          aborted
+          ));
+    wait_core_alive(60, refused);
+    rd_check(RegSoft, 32'h0, "SOFT after a core reset in APB reset recovery");
+    race_on   = 1'b0;
+    pclk_half = seed_half;
+    core_reset_clean();
   endtask
 
   // ===========================================================================
@@ -2224,6 +2331,7 @@ module tb_csr;
     test_core_reset();
     test_core_reset_short();
     test_refusal_timing();
+    test_reset_recovery();
     test_reset_race();
     wait_core_alive(20, refused);
 
