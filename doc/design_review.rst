@@ -829,7 +829,7 @@ different banks, and removing either bank compare fails an assertion of
 either in the first cycle without a fetch or not at all when its own fetch
 takes it from the line register, and never writes the buffer during a fetch.
 
-11 Register handshake resets
+12 Register handshake resets
 ============================
 
 The register handshake between the APB and core domains was redesigned so
@@ -869,12 +869,20 @@ findings and the cases that hold are listed in the table below.
        too rarely. The overlap bench hit the case in 3
        of 800 runs at APB clock periods of 8 to 15 ns.
      - medium
-     - Open. The APB side should return a line of its own that it raises
-       once its copy of alive reads low and drops as it raises link, and the
-       core should keep alive low until it has seen that line high and link
-       low. The held access is then refused. ``test_reset_race`` should also
-       overlap the two resets.
-     - none
+     - Fixed. The APB side returns down, its last reading of alive
+       inverted, from a flop, and the core's synchronizer for it resets to
+       clear. After a reset the core raises alive only once it has seen down
+       high and link low, so the APB side reads alive low before the core
+       comes up. The case above now ends with PSLVERR and SOFT reads zero.
+       down falls when the APB side reads alive high rather than when it
+       raises link, because a down left high from an earlier core reset
+       would let a second short core reset go unseen. The bench's APB clock
+       now runs at periods of 8 to 40 ns and at times up to 120 ns, its
+       master abandons an access when presetn_i falls after PSEL rises, and
+       ``test_reset_race`` resets both domains in either order, often the
+       second while the handshake recovers from the first. Before the fix
+       the bench failed the case above and 2 of 401 race writes at seed 1.
+     - unit_csr (test_reset_recovery, test_reset_race)
    * - 2
      - APB clock 8 ns. rst_ni is held low for over 200 ns and presetn_i
        pulses low for 2 ns inside it. The first access after presetn_i rises
@@ -884,10 +892,12 @@ findings and the cases that hold are listed in the table below.
        of alive reads set until two edges after its own reset, as intended,
        so that an APB reset alone never refuses an access.
      - low
-     - Open. Sections 2.1 and 8.1 should count from the fourth pclk_i edge
-       after the core reset is asserted or the fifth after presetn_i rises,
-       whichever is later.
-     - none
+     - Fixed in the specification. Section 8.1 counts from the fourth
+       pclk_i edge after the core reset is asserted or the fifth after
+       presetn_i rises, whichever is later, and section 2.1 refers to it. An
+       access whose setup phase is sampled on the fifth edge is refused with
+       no wait states, and one on the fourth takes one wait state.
+     - unit_csr (test_refusal_timing)
    * - 3
      - APB clock 8 ns, core reset 100 ns. An access presented in the first
        pclk_i cycle after the core leaves reset is refused with PSLVERR in
@@ -897,9 +907,11 @@ findings and the cases that hold are listed in the table below.
        clk_i cycles after it leaves reset, and the APB side reads it two
        pclk_i edges later.
      - low
-     - Open. The sentence should be kept for the AXI ports and the APB reset
-       only.
-     - none
+     - Fixed in the specification. Section 2.1 keeps the sentence for the
+       AXI ports and states that an APB access gets PSLVERR until the APB
+       side has seen the core come out of reset, and section 2.2 states that
+       an access in the first cycle after an APB reset is handled normally.
+     - unit_csr (test_apb_reset, test_core_reset)
    * - 4
      - The request word is loaded on the pclk_i edge that raises req, and the
        core takes it on the third clk_i edge after req first reaches the

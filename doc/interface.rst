@@ -113,20 +113,25 @@ accepts a transfer while the logic behind it is in reset:
 
 - all AXI READY and VALID outputs are low while the core domain is in reset,
   and AWREADY, WREADY and ARREADY stay low in the first cycle after it,
-- each APB access whose setup phase is sampled on the fourth pclk_i edge after
-  the core reset is asserted or later completes at once with PSLVERR, until
-  the core has left reset and the APB side has seen it do so,
+- an APB access completes with PSLVERR and no wait states from the pclk_i
+  edge given in section 8.1, until the APB side has seen the core come out of
+  reset,
 - an APB access in flight when the core reset is asserted completes with
   PSLVERR, unless the APB side had already sampled its acknowledge, and it is
   never executed after the reset.
 
 AXI transactions outstanding when rst_ni is asserted are lost without a
 response, so the AXI managers must be reset with the core domain or discard
-them. An APB access presented in the first cycle after a reset ends is handled
-normally. An AXI access presented in that cycle waits for its READY, which
-rises in the next cycle, and is then handled normally. The DFI outputs take
-the values below while the core domain is in reset. reset_n and cke keep them
-until skip-init or the init player changes them (sections 8.5 and 8.9).
+them. An AXI access presented in the first cycle after the core leaves reset
+waits for its READY, which rises in the next cycle, and is then handled
+normally. The APB side sees the core come out of reset at least three clk_i
+cycles and two pclk_i edges after it leaves reset, and later if the core reset
+was too short for the APB side to sample it. An APB access presented before
+then completes with PSLVERR. Accesses presented afterwards are held with
+PREADY low until the handshake has recovered and are then handled normally.
+The DFI outputs take the values below while the core domain is in reset.
+reset_n and cke keep them until skip-init or the init player changes them
+(sections 8.5 and 8.9).
 
 .. list-table:: DFI outputs in core reset
    :header-rows: 1
@@ -154,8 +159,10 @@ pready_o and pslverr_o are low and no access is taken. An access in flight
 when presetn_i is asserted is abandoned. If the core takes it before it has
 seen the reset, it completes inside the core and its result is dropped, so an
 interrupted write may or may not have taken effect. After the release the APB
-side restores the register handshake before it takes an access. Section 8.1
-lists the APB responses in each case.
+side restores the register handshake before it takes an access. An access
+presented in the first pclk_i cycle after presetn_i rises is held with PREADY
+low until then and is handled normally, unless the core domain is in reset.
+Section 8.1 lists the APB responses in each case.
 
 3 Top-level ports
 =================

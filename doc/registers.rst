@@ -52,8 +52,9 @@ domain, as the following table gives. PRDATA is zero whenever PSLVERR is set.
      - 1
      - None
    * - Any access whose setup phase is sampled from the fourth pclk_i edge
-       after the core reset is asserted until the APB side has seen the core
-       leave reset
+       after the core reset is asserted, or from the fifth after presetn_i
+       rises if that is later, until the APB side has seen the core come out
+       of reset
      - 1
      - None, PREADY is asserted in the first access-phase cycle
    * - Access whose acknowledge the APB side has not sampled when the core
@@ -86,9 +87,12 @@ synchronizer. The lines are listed in the table below.
      - APB to core
      - The APB side has restored the handshake after the last reset of
        either domain
+   * - down
+     - APB to core
+     - The APB side last read alive low
    * - alive
      - Core to APB
-     - The core is out of reset and has seen link low since
+     - The core is out of reset and has seen link low and down high since
    * - ready
      - Core to APB
      - The core has seen link high and req low while idle, and has seen no
@@ -102,10 +106,15 @@ synchronizer. The lines are listed in the table below.
 
 After either reset the APB side holds link low until link_seen reads low, then
 clears the request word, raises link and waits until ready and link_seen are
-set and ack is clear before it takes an access. A core reset clears alive, which stays low until the core has seen
-link low, so the APB side sees every core reset however short. It refuses
-accesses while alive is low, answers an access in flight with PSLVERR and
-drops link in turn. The core takes a request only while ready and link are
+set and ack is clear before it takes an access. A core reset clears alive,
+which stays low until the core has seen link low and down high. down is the
+APB side's last reading of alive, inverted, so the core raises alive again
+only once the APB side has read it low. The APB side therefore sees every core
+reset however short, also while its own synchronizer is held in reset or
+pclk_i runs slowly. down cannot change while pclk_i is stopped, so a core
+reset then keeps alive low until pclk_i runs again, unless down was already
+high. The APB side refuses accesses while alive is low, answers an access in
+flight with PSLVERR and drops link in turn. The core takes a request only while ready and link are
 set, and ready falls with link. An access from before a core reset is
 therefore never executed after it, and an access from before an APB reset is
 executed, if at all, before the core has seen link low. Neither answers a
