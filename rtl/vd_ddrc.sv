@@ -335,6 +335,7 @@ module vd_ddrc
   logic                            ref_ctrlupd_req;
   logic                            ref_phyupd_ack;
   logic                            ref_phymstr_ack;
+  logic                            ref_self_block;
   logic             [NumRanks-1:0] ref_hold_next;
   logic             [NumRanks-1:0] ref_hold_soon;
   logic             [NumRanks-1:0] ref_scrub_hold;
@@ -378,6 +379,7 @@ module vd_ddrc
     .ctrlupd_req_o(ref_ctrlupd_req),
     .phyupd_ack_o (ref_phyupd_ack),
     .phymstr_ack_o(ref_phymstr_ack),
+    .self_block_o (ref_self_block),
     .slot_o       (ref_slot),
     .idle_o       (ref_idle)
   );
@@ -418,6 +420,7 @@ module vd_ddrc
     .upd_open_i      (ref_slot[NumRanks]),
     .hold_next_i     (ref_hold_next | ref_hold_soon | csr_hold_next),
     .scrub_i         (ref_scrub_hold | scrub_start | scrub_busy),
+    .self_block_i    (ref_self_block),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),

@@ -23,6 +23,7 @@ module vd_pwr
     input  logic                      upd_open_i,
     input  logic       [NumRanks-1:0] hold_next_i,
     input  logic       [NumRanks-1:0] scrub_i,
+    input  logic                      self_block_i,
 
     // Init player, commit and skip-init
     input  maint_req_t [NumRanks-1:0] sys_maint_i,
@@ -139,7 +140,7 @@ module vd_pwr
       .rst_ni      (rst_ni),
       .ready_i     (ready_i),
       .pd_en_i     (cfg_i.pwr.pd_en[r]),
-      .sr_allow_i  (SelfRefresh && !cfg_i.rank_hard[r]),
+      .sr_allow_i  (SelfRefresh && !cfg_i.rank_hard[r] && !self_block_i),
       .sr_en_i     (cfg_i.pwr.sr_en[r]),
       .sr_req_i    (cfg_i.pwr.sr_req[r]),
       .pd_idle_i   (cfg_i.pwr.pd_idle),

@@ -52,6 +52,7 @@ module vd_ref
     output logic                ctrlupd_req_o,
     output logic                phyupd_ack_o,
     output logic                phymstr_ack_o,
+    output logic                self_block_o,
 
     // Refresh slot per rank and the update slot on top, and quiesce
     output logic [NumRanks:0] slot_o,
@@ -552,8 +553,10 @@ module vd_ref
   );
 
   // A PHY master that asks for self-refresh waits for a later slot while a
-  // rank owes the REF of an SRX. The refresh slots give that REF within a
-  // frame, but with REF_EN clear there is none to wait for.
+  // rank owes the REF of an SRX. The refresh slots give that REF, but with
+  // REF_EN clear there is none to wait for. While the request waits, soft
+  // ranks leave their own self-refresh and take no new entry, so no rank can
+  // owe the REF at the next slot but one.
   logic sre_wait;
 
   assign sre_wait = ref_en_q && ((srx_owed_q & ~down_q) != '0);
@@ -579,7 +582,8 @@ module vd_ref
     .open_o       (upd_open),
     .ctrlupd_req_o(ctrlupd_req_o),
     .phyupd_ack_o (phyupd_ack_o),
-    .phymstr_ack_o(phymstr_ack_o)
+    .phymstr_ack_o(phymstr_ack_o),
+    .master_held_o(self_block_o)
   );
 
   // The two slots never overlap, so their requests merge by valid

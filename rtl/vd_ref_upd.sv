@@ -41,7 +41,10 @@ module vd_ref_upd
     // DFI handshakes
     output logic ctrlupd_req_o,
     output logic phyupd_ack_o,
-    output logic phymstr_ack_o
+    output logic phymstr_ack_o,
+
+    // A PHY master request in self-refresh waits for a REF
+    output logic master_held_o
 );
 
   typedef logic [CycWidth-1:0] cyc_t;
@@ -107,6 +110,7 @@ module vd_ref_upd
   logic ctrlupd_q, ctrlupd_d;
   logic phyupd_q, phyupd_d;
   logic phymstr_q, phymstr_d;
+  logic held_q, held_d;
 
   logic late_q, late_d;
   logic busy, last, cut, late, settled, sre_ok;
@@ -143,6 +147,7 @@ module vd_ref_upd
     ctrlupd_d     = ctrlupd_q;
     phyupd_d      = phyupd_q;
     phymstr_d     = phymstr_q;
+    held_d        = held_q && pm_req_q && pm_sr_q;
 
     // Every maintenance command must be on the DFI before an acknowledge
     if (acked != '0 && quiet_d < cyc_t'(CmdDelay)) quiet_d = cyc_t'(CmdDelay);
@@ -156,7 +161,16 @@ module vd_ref_upd
     unique case (state_q)
       // All ranks precharged, then into self-refresh if the PHY asks for it
       UpdPrea: begin
-        if (pending == '0 && sr_q) begin
+        if (pending == '0 && sr_q && sre_wait_i) begin
+          // An SRX decided in the first cycles of the slot is missed by the
+          // check at its start. Its rank's PREA waits for tXS, so the check
+          // is repeated here, and the slot goes on without the PHY master.
+          state_d       = UpdDrain;
+          master_d      = 1'b0;
+          master_last_d = 1'b0;
+          sr_d          = 1'b0;
+          held_d        = 1'b1;
+        end else if (pending == '0 && sr_q) begin
           state_d = UpdSre;
           mask_d  = '1;
           cmd_d   = CmdSre;
@@ -287,6 +301,7 @@ module vd_ref_upd
       master_last_d = master_d;
       sr_d          = master_d && pm_sr_q;
       seen_d        = 1'b0;
+      if (SelfRefresh && pm_req_q && pm_sr_q && sre_wait_i) held_d = 1'b1;
       if (master_d) begin
         state_d = UpdPrea;
         mask_d  = (len_i > CutLeft + cyc_t'(1)) ? '1 : '0;
@@ -317,6 +332,7 @@ module vd_ref_upd
       ctrlupd_q     <= 1'b0;
       phyupd_q      <= 1'b0;
       phymstr_q     <= 1'b0;
+      held_q        <= 1'b0;
       late_q        <= 1'b1;
     end else begin
       state_q       <= state_d;
@@ -335,6 +351,7 @@ module vd_ref_upd
       ctrlupd_q     <= ctrlupd_d;
       phyupd_q      <= phyupd_d;
       phymstr_q     <= phymstr_d;
+      held_q        <= held_d;
       late_q        <= late_d;
     end
   end
@@ -356,6 +373,7 @@ module vd_ref_upd
   assign ctrlupd_req_o = ctrlupd_q;
   assign phyupd_ack_o  = phyupd_q;
   assign phymstr_ack_o = phymstr_q;
+  assign master_held_o = held_q;
 
   // ===========================================================================
   // Assertions
@@ -376,6 +394,8 @@ module vd_ref_upd
   `VD_ASSERT(a_phymstr_on_request, !$rose(phymstr_q) || pm_req_q, clk_i, rst_ni)
   `VD_ASSERT(a_ctrlupd_held, ctrlupd_q && cu_ack_q && !late |=> ctrlupd_q, clk_i, rst_ni)
   `VD_ASSERT(a_self_refresh_left, !last || in_sr_q == '0, clk_i, rst_ni)
+  `VD_ASSERT(a_sre_after_ref, !(mask_d != '0 && cmd_d == CmdSre) || !sre_wait_i, clk_i, rst_ni)
+  `VD_ASSERT(a_held_on_request, held_q |-> $past(pm_req_q && pm_sr_q), clk_i, rst_ni)
   `VD_ASSERT(a_grants_end_early, !last || !grant, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
 
@@ -410,6 +430,8 @@ module vd_ref_upd
   `VD_COVER(c_slot_master, $rose(phymstr_q), clk_i, rst_ni)
   `VD_COVER(c_slot_master_self, $rose(phymstr_q) && sr_q, clk_i, rst_ni)
   `VD_COVER(c_master_self_waits, start_i && pm_req_q && pm_sr_q && sre_wait_i, clk_i, rst_ni)
+  `VD_COVER(c_master_self_late_wait, state_q == UpdPrea && pending == '0 && sr_q && sre_wait_i,
+            clk_i, rst_ni)
   `VD_COVER(c_slot_phy_update, $rose(phyupd_q), clk_i, rst_ni)
 
 endmodule

@@ -64,6 +64,7 @@ module tb_pwr;
   logic       [NumRanks-1:0] self_refresh;
   logic       [NumRanks-1:0] ref_issued;
   logic       [NumRanks-1:0] scrub;
+  logic                      self_block;
   logic       [NumRanks-1:0] xsdll;
   logic       [NumRanks-1:0] self_next;
   logic       [NumRanks-1:0] xsdll_next;
@@ -80,6 +81,7 @@ module tb_pwr;
     .upd_open_i      (upd_open),
     .hold_next_i     (ref_hold_next | sys_hold_next),
     .scrub_i         (scrub),
+    .self_block_i    (self_block),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -658,6 +660,7 @@ module tb_pwr;
     cfg.rank_hard = NumRanks'($urandom);
     cfg.pwr       = random_pwr();
     ready         = 1'b0;
+    self_block    = 1'b0;
     ref_on        = 1'b0;
     update_on     = 1'b1;
     ref_gap       = $urandom_range(300, 900);

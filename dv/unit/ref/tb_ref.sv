@@ -59,6 +59,7 @@ module tb_ref;
   logic                      ctrlupd_req;
   logic                      phyupd_ack;
   logic                      phymstr_ack;
+  logic                      self_block;
   logic       [  NumRanks:0] slot;
   logic                      idle;
 
@@ -88,6 +89,7 @@ module tb_ref;
     .ctrlupd_req_o(ctrlupd_req),
     .phyupd_ack_o (phyupd_ack),
     .phymstr_ack_o(phymstr_ack),
+    .self_block_o (self_block),
     .slot_o       (slot),
     .idle_o       (idle)
   );
@@ -99,7 +101,9 @@ module tb_ref;
   // which the acknowledge in the issue register masks. The checks read the
   // requests on the arbiter's side. A request completed without a command
   // is acknowledged with no command in the issue register. An SRX of the
-  // init player's training handoff is placed while no slot is open.
+  // init player's training handoff is placed while no slot is open, or in
+  // the first cycle of an update slot, where it leaves the slot's request in
+  // the register.
   assign handoff_mask = handoff_valid ? NumRanks'(1) << handoff_rank : '0;
 
   always_ff @(posedge clk or negedge rst_n) begin
@@ -134,7 +138,9 @@ module tb_ref;
   end
 
   always_comb begin
-    for (int r = 0; r < NumRanks; r++) arb_maint[r] = issued.ack[r] ? '0 : pwr_q[r];
+    for (int r = 0; r < NumRanks; r++) begin
+      arb_maint[r] = (issued.ack[r] && !handoff_q[r]) ? '0 : pwr_q[r];
+    end
   end
 
   // ===========================================================================
@@ -534,6 +540,33 @@ module tb_ref;
       handoff_valid = 1'b0;
       run_frames(2);
       master_sel <= SelRandom;
+    end
+
+    // An SRX decided in the cycles around an update slot start, with a PHY
+    // master in self-refresh up. The slot must see it before its SRE.
+    if (SelfRefresh) begin
+      master_sel <= SelSelf;
+      gap_max    <= 1;
+      for (int offset = 0; offset < 2; offset++) begin
+        automatic int waited = 0;
+        @(negedge clk);
+        while (!(u_dut.tick && u_dut.win_d == 3'd1 && dfi_in.phymstr_req
+                 && dfi_in.phymstr_state_sel && u_dut.srx_owed_q == '0 && !phymstr_ack)
+               && waited < 16 * frame) begin
+          @(negedge clk);
+          waited++;
+        end
+        if (waited >= 16 * frame) fail("no update slot with a PHY master in self-refresh up");
+        repeat (offset) @(negedge clk);
+        handoff_valid = 1'b1;
+        handoff_rank  = NumRanks - 1;
+        u_check.note_srx(NumRanks - 1);
+        @(negedge clk);
+        handoff_valid = 1'b0;
+        run_frames(2);
+      end
+      master_sel <= SelRandom;
+      gap_max    <= 2 * frame;
     end
 
     // Random busy inputs and PHY requests, with some acknowledges that
