@@ -19,6 +19,9 @@ task automatic soft_tests(input string name, output bit found);
     "qos_aging":           test_qos_aging();
     "soft_self_refresh":   test_soft_self_refresh();
     "sr_ref_busy":         test_sr_ref_busy();
+    "sr_ref_race":         test_sr_ref_race();
+    "sr_phymstr_wait":     test_sr_phymstr_wait("h3s1");
+    "sr_phymstr_wait_s2":  test_sr_phymstr_wait("s2");
     "target1_soft_sat":    test_target1_soft_sat();
     "target3_idle":        test_target3_idle();
     "target4_stream":      test_target4_stream();
@@ -1018,6 +1021,230 @@ task automatic test_sr_ref_busy();
   test_check(u_sb.model.bytes_checked > 0, "no read data was checked");
   for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
   check_max_latency();
+  check_counters();
+endtask
+
+// ===========================================================================
+// sr_ref_race and sr_phymstr_wait: self-refresh PHY master against an SRX
+// ===========================================================================
+localparam int unsigned SrRaceUpdSlot = 390;
+localparam int unsigned SrRaceLead = 24;
+localparam int SrRaceFirst = -3;
+localparam int SrRaceLast = 4;
+localparam int unsigned SrWaitFrames = 4;
+localparam int unsigned SrWaitLead = 300;
+
+longint sr_upd_starts[$];
+
+always @(posedge clk) begin
+  if (u_dut.u_ref.u_upd.start_i) sr_upd_starts.push_back(longint'(now_cycle));
+end
+
+// First cycle of the next update slot, as the watcher above records it
+task automatic next_update_start(output longint start);
+  @(posedge clk);
+  while (!u_dut.u_ref.u_upd.start_i) @(posedge clk);
+  @(negedge clk);
+  start = sr_upd_starts[$];
+endtask
+
+function automatic longint cycle_distance(longint a, longint b);
+  return (a < b) ? b - a : a - b;
+endfunction
+
+function automatic longint nearest_update_start(longint at);
+  longint best;
+  best = -1;
+  foreach (sr_upd_starts[i]) begin
+    if (best < 0 || cycle_distance(sr_upd_starts[i], at) < cycle_distance(best, at)) begin
+      best = sr_upd_starts[i];
+    end
+  end
+  return best;
+endfunction
+
+function automatic int master_grants_after(longint after, output longint first);
+  int count;
+  count = 0;
+  first = -1;
+  foreach (u_maint.grants[i]) begin
+    if (u_maint.grants[i].kind == 2 && longint'(u_maint.grants[i].rise) > after) begin
+      if (first < 0) first = longint'(u_maint.grants[i].rise);
+      count++;
+    end
+  end
+  return count;
+endfunction
+
+// Rank 3 in its own self-refresh, and a soft read that wakes it so that its
+// SRX is decided within a few cycles of the start of an update slot in which
+// a PHY master asks for self-refresh. The slot's SRE must come after a REF.
+task automatic test_sr_ref_race();
+  /*verilator no_inline_task*/
+  cfg_t         cfg;
+  soft_region_t region;
+  longint       sre;
+  longint       srx;
+  longint       posted;
+  longint       latency;
+  longint       start;
+  longint       target;
+  int unsigned  frame;
+  int unsigned  hits;
+
+  cfg                  = soft_refresh_cfg("h3s1");
+  cfg.refresh.upd_slot = 10'(SrRaceUpdSlot);
+  frame                = 8 * frame_window(cfg);
+  start_watchdog(40 * frame);
+  bring_up(cfg);
+  if (!SelfRefresh) begin
+    test_fail("sr_ref_race needs self-refresh, which this build does not have");
+    return;
+  end
+  region = '{selects: 1, banks: 2, rows: 2, cols: 8};
+  soft_preload(6, region);
+  cfg.pwr.sr_req[3] = 1'b1;
+  recommit(cfg);
+  wait_command(3, CmdSre, longint'(commit_lo), 8000, sre);
+  test_check(sre >= 0, "no SRE of rank 3 after SR_REQ was set");
+
+  // Read post to SRX decision, away from every window start
+  next_update_start(start);
+  wait_until(start + frame - 200);
+  @(negedge clk);
+  posted = longint'(now_cycle);
+  soft_read_line(6, 8'h60, soft_cell(6, 0, 0, 0, 1, 2));
+  wait_command(3, CmdSrx, posted, 4000, srx);
+  test_check(srx >= 0, "no SRX of rank 3 for a read");
+  latency = srx - longint'(CmdDelay) - posted;
+  axi_wait(6, 20000);
+
+  hits = 0;
+  for (int step = SrRaceFirst; step <= SrRaceLast; step++) begin
+    longint      offset;
+    longint      next_sre;
+    longint      ref_at;
+    int unsigned waited;
+
+    waited = 0;
+    while (!u_phy.g_rank[3].u_dram.in_self_refresh() && waited < 4 * frame) begin
+      @(posedge clk);
+      waited++;
+    end
+    test_check(u_phy.g_rank[3].u_dram.in_self_refresh(), "rank 3 did not return to self-refresh");
+    next_update_start(start);
+    target = start + frame;
+    fork
+      begin
+        wait_until(target - SrRaceLead);
+        u_phy.request_phy_master(4'hF, 1'b1, 2'd0, 16);
+      end
+      begin
+        wait_until(target - 1 + step - latency);
+        @(negedge clk);
+        posted = longint'(now_cycle);
+        soft_read_line(6, 8'(8'h61 + step - SrRaceFirst), soft_cell(6, 0, 0, 0, 1, 2));
+        wait_command(3, CmdSrx, posted, 4000, srx);
+        axi_wait(6, 20000);
+      end
+    join
+    offset = srx - longint'(CmdDelay) - nearest_update_start(srx);
+    if (offset >= -1 && offset <= 1) hits++;
+    next_sre = u_maint.first_after(3, CmdSre, srx);
+    ref_at   = u_maint.first_after(3, CmdRef, srx);
+    $display(
+        "sr_ref_race: step %0d, SRX of rank 3 decided at slot start %0d, next SRE %0d, REF %0d",
+        step, offset, next_sre, ref_at);
+  end
+  test_check(hits > 0, "no SRX was decided within a cycle of an update slot start");
+  repeat (2 * frame) @(posedge clk);
+
+  for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
+  check_counters();
+endtask
+
+// The PHY master request stays up while every frame a soft read wakes rank 3
+// some 300 cycles before the update slot. The request must be acknowledged
+// by the end of the second update slot after the first one that held it. On
+// map s2, rank 2 stays in its own self-refresh and must leave it while the
+// request waits.
+task automatic test_sr_phymstr_wait(string map);
+  /*verilator no_inline_task*/
+  cfg_t         cfg;
+  soft_region_t region;
+  longint       sre;
+  longint       srx;
+  longint       posted;
+  longint       start;
+  longint       first;
+  longint       limit;
+  longint       rank2_srx;
+  int unsigned  frame;
+  int unsigned  select;
+  int           grants;
+
+  cfg                  = soft_refresh_cfg(map);
+  cfg.refresh.upd_slot = 10'(SrRaceUpdSlot);
+  frame                = 8 * frame_window(cfg);
+  start_watchdog(40 * frame);
+  bring_up(cfg);
+  if (!SelfRefresh) begin
+    test_fail($sformatf("%s needs self-refresh, which this build does not have", test_name));
+    return;
+  end
+  select = (map == "s2") ? 1 : 0;
+  region = '{selects: select + 1, banks: 2, rows: 2, cols: 8};
+  soft_preload(6, region);
+  cfg.pwr.sr_req[3] = 1'b1;
+  if (map == "s2") cfg.pwr.sr_req[2] = 1'b1;
+  recommit(cfg);
+  wait_command(3, CmdSre, longint'(commit_lo), 8000, sre);
+  test_check(sre >= 0, "no SRE of rank 3 after SR_REQ was set");
+  if (map == "s2") begin
+    wait_command(2, CmdSre, longint'(commit_lo), 8000, sre);
+    test_check(sre >= 0, "no SRE of rank 2 after SR_REQ was set");
+  end
+
+  next_update_start(start);
+  start += frame;
+  fork
+    begin
+      wait_until(start - 100);
+      u_phy.request_phy_master(4'hF, 1'b1, 2'd0, 16);
+    end
+  join_none
+
+  for (int unsigned k = 0; k < SrWaitFrames; k++) begin
+    wait_until(start + k * frame - SrWaitLead);
+    @(negedge clk);
+    posted = longint'(now_cycle);
+    soft_read_line(6, 8'(8'h70 + k), soft_cell(6, select, 0, 0, 1, 2));
+    wait_command(3, CmdSrx, posted, 4000, srx);
+    $display("%s: frame %0d, read in cycle %0d, SRX of rank 3 in cycle %0d", test_name, k, posted,
+             srx);
+    axi_wait(6, 20000);
+  end
+  wait_until(start + SrWaitFrames * frame + update_slot_len(cfg));
+
+  // Held at the first slot, taken by the end of the second slot after it
+  grants = master_grants_after(start - 100, first);
+  limit  = start + 2 * frame + update_slot_len(cfg);
+  $display("%s: first slot %0d, %0d acknowledges, the first in cycle %0d, limit %0d", test_name,
+           start, grants, first, limit);
+  test_check(first < 0 || first >= start + frame,
+             "the request was not held back at the first slot, so the case was not reached");
+  test_check(
+      first >= 0 && first <= limit,
+      "self-refresh PHY master not acknowledged by the second slot after the one that held it");
+  test_check(grants == 1, $sformatf("%0d PHY master acknowledges for one request", grants));
+  if (map == "s2") begin
+    rank2_srx = u_maint.first_after(2, CmdSrx, start);
+    $display("%s: SRX of rank 2 in cycle %0d", test_name, rank2_srx);
+    test_check(rank2_srx >= 0 && (first < 0 || rank2_srx < first),
+               "rank 2 stayed in its own self-refresh while the request waited");
+  end
+
+  for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
   check_counters();
 endtask
 
