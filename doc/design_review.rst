@@ -868,12 +868,13 @@ cycle in which the update sequencer starts its slot.
        holds, and one registered before the hold is still decided in
        s + 1.
      - high
-     - Open. The update sequencer checks the wait again once every PREA is
-       done, before it offers the SRE. If a rank owes the REF then, the slot
-       goes on without the PHY master and does not acknowledge it. Every SRX
-       decided up to s + 1 is in srx_owed_q by then, because the PREA of
-       its rank waits for tXS.
-     - none
+     - Fixed. The update sequencer checks the wait again once every PREA is
+       decided, before it offers the SRE. If a rank owes the REF then, the
+       slot goes on to the PHY update and the controller update without
+       acknowledging the PHY master. Every SRX decided in the first cycles
+       of the slot is in srx_owed_q by then, because the PREA of its rank
+       waits for tXS.
+     - sr_ref_race (SRX decided from s - 3 to s + 4), a_sre_after_ref
    * - 2
      - The PHY master request of finding 1 is held high. In every frame a
        soft read reaches rank 3 300 cycles before window 1, so its SRX is
@@ -884,12 +885,15 @@ cycle in which the update sequencer starts its slot.
        no bound, and section 14.3 gives the PHY none. Before the change the
        request was taken at the next slot.
      - medium
-     - Open. While a self-refresh PHY master request is held back, soft
-       ranks take no self-refresh entry, so each rank can owe at most one
-       more REF, and section 14.3 states the bound that follows. The other
-       way is to let the update slot issue the owed REF after its PREA,
-       which lengthens the slot by W_pa + tRFC for each owing rank.
-     - none
+     - Fixed. While a self-refresh PHY master request is held back, soft
+       ranks take no self-refresh entry, and a soft rank in its own
+       self-refresh leaves it as soon as no slot holds it. No SRX then
+       comes later than the end of the slot that held the request back,
+       and its REF comes before the second slot after that one. Section
+       14.3 states the bound that follows, which is an acknowledge at the
+       latest in that second slot. Hard slots, T_slot(r), X_upd and the
+       UPD_SLOT check are not changed.
+     - sr_phymstr_wait (taken in the next slot, checked against the bound)
    * - 3
      - Credit limits. An owing soft rank is busy at a credit of 7 or 8, or
        idle at -8, and two soft ranks owe at once.

@@ -2577,8 +2577,17 @@ serves the requests below, in this order.
 A PHY master request that asks for self-refresh is never taken in BUILD=min.
 With REF_EN set, such a request also waits for a later slot while a rank whose
 STATUS.CKE_LOW bit is clear has had an SRX and no REF since (section 14.5).
-That REF comes from the rank's refresh slots (section 14.2). When its PREA and
-SRE commands are not all decided by the time 3 cycles of the slot remain
+The slot checks this at its start and again once every PREA of the slot is
+decided, before the SRE. An SRX decided in the first cycles of the slot is
+found by the second check, because the PREA of its rank waits for tXS. The
+slot then goes on to the PHY update and the controller update without
+acknowledging the PHY master, and the request does not count as taken for
+the order of the next slot. The REF comes from the rank's refresh slots
+(section 14.2). While the request waits, soft ranks stay out of self-refresh
+(section 14.5), so it is acknowledged at the latest in the second slot after
+the first one in which it waited. A commit that takes a rank out of
+self-refresh in the meantime can delay it further. When its PREA and SRE
+commands are not all decided by the time 3 cycles of the slot remain
 (X_upd + 3 in self-refresh), the request is not acknowledged in this slot.
 After a PHY master every row is closed. The timing rules below hold at the
 DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req called
@@ -2730,6 +2739,13 @@ no read of the rank, normal or RMW, is on the DFI before tXSDLL, and no
 other command before tXS. Hard ranks enter
 self-refresh only for a PHY master request (section 14.3).
 
+While a PHY master request that asks for self-refresh waits for the REF of
+an SRX (section 14.3), no soft rank starts an entry of its own, and a soft
+rank in its own self-refresh leaves it with SRX once no slot holds it. Each
+such exit therefore comes right after a slot in which the request waited,
+and its REF comes from the rank's refresh slots in the frames that follow.
+The ranks return to their own settings once the PHY drops its request.
+
 The CKE-low residency of target 3 (section 13) is meant to be reached with
 the soft rank set to PD_EN = 1 and PD_IDLE = 0, so that CKE is high only
 around the rank's own bursts, and SR_EN = 1 with SR_IDLE = 4096, so that
@@ -2847,7 +2863,8 @@ This release has the limitations below.
 - The update slot issues no REF of its own. With REF_EN clear it takes a PHY
   master request that asks for self-refresh even when a rank has had no REF
   since its last SRX, so REF_EN must be set whenever the PHY may ask for
-  self-refresh.
+  self-refresh. With REF_EN set, such a request can wait two frames, during
+  which the soft ranks stay out of self-refresh.
 - The player wakes only the ranks of the configuration that is active when
   it ends. A commit written while the player runs, whose configuration uses
   a rank that the table leaves with cke low, is refused with CkeLow once the
