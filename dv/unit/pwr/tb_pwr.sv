@@ -725,6 +725,32 @@ module tb_pwr;
       end
     end
 
+    // Entries blocked, as while a PHY master in self-refresh waits for a REF.
+    // Soft ranks must leave their own self-refresh and stay out of it.
+    if (SelfRefresh && soft_ranks != '0) begin
+      self_block <= 1'b1;
+      run(4000);
+      for (int r = 0; r < NumRanks; r++) begin
+        if (self_refresh[r])
+          fail($sformatf("rank %0d still in self-refresh with entries blocked", r));
+      end
+      for (int k = 0; k < 8000; k++) begin
+        @(posedge clk);
+        if (self_refresh != '0) begin
+          fail($sformatf("own self-refresh of ranks %b with entries blocked", self_refresh));
+          break;
+        end
+      end
+      self_block <= 1'b0;
+      foreach (self_before[r]) self_before[r] = self_cycles[r];
+      run(8000);
+      for (int r = 0; r < NumRanks; r++) begin
+        if (soft_ranks[r] && self_cycles[r] == self_before[r]) begin
+          fail($sformatf("idle soft rank %0d not back in self-refresh after the block", r));
+        end
+      end
+    end
+
     // Soft ranks busy a tenth of the time with the settings the specification
     // gives for target 3, CKE-low residency per rank
     quiet.pd_idle = 16'd0;
