@@ -874,7 +874,8 @@ cycle in which the update sequencer starts its slot.
        acknowledging the PHY master. Every SRX decided in the first cycles
        of the slot is in srx_owed_q by then, because the PREA of its rank
        waits for tXS.
-     - sr_ref_race (SRX decided from s - 3 to s + 4), a_sre_after_ref
+     - sr_ref_race (SRX decided from s - 3 to s + 4), unit_ref (SRX at
+       and after the slot start), a_sre_after_ref
    * - 2
      - The PHY master request of finding 1 is held high. In every frame a
        soft read reaches rank 3 300 cycles before window 1, so its SRX is
@@ -893,7 +894,8 @@ cycle in which the update sequencer starts its slot.
        14.3 states the bound that follows, which is an acknowledge at the
        latest in that second slot. Hard slots, T_slot(r), X_upd and the
        UPD_SLOT check are not changed.
-     - sr_phymstr_wait (taken in the next slot, checked against the bound)
+     - sr_phymstr_wait and sr_phymstr_wait_s2 (taken in the next slot,
+       checked against the bound), unit_pwr (entries blocked)
    * - 3
      - Credit limits. An owing soft rank is busy at a credit of 7 or 8, or
        idle at -8, and two soft ranks owe at once.
