@@ -64,6 +64,7 @@ module tb_pwr;
   logic       [NumRanks-1:0] self_refresh;
   logic       [NumRanks-1:0] ref_issued;
   logic       [NumRanks-1:0] scrub;
+  logic                      self_block;
   logic       [NumRanks-1:0] xsdll;
   logic       [NumRanks-1:0] self_next;
   logic       [NumRanks-1:0] xsdll_next;
@@ -80,6 +81,7 @@ module tb_pwr;
     .upd_open_i      (upd_open),
     .hold_next_i     (ref_hold_next | sys_hold_next),
     .scrub_i         (scrub),
+    .self_block_i    (self_block),
     .sys_maint_i     (sys_maint),
     .sys_hold_i      (sys_hold),
     .sys_ack_o       (sys_ack),
@@ -658,6 +660,7 @@ module tb_pwr;
     cfg.rank_hard = NumRanks'($urandom);
     cfg.pwr       = random_pwr();
     ready         = 1'b0;
+    self_block    = 1'b0;
     ref_on        = 1'b0;
     update_on     = 1'b1;
     ref_gap       = $urandom_range(300, 900);
@@ -719,6 +722,32 @@ module tb_pwr;
     for (int r = 0; r < NumRanks; r++) begin
       if (SelfRefresh && soft_ranks[r] && self_cycles[r] == self_before[r]) begin
         fail($sformatf("idle soft rank %0d never in self-refresh", r));
+      end
+    end
+
+    // Entries blocked, as while a PHY master in self-refresh waits for a REF.
+    // Soft ranks must leave their own self-refresh and stay out of it.
+    if (SelfRefresh && soft_ranks != '0) begin
+      self_block <= 1'b1;
+      run(4000);
+      for (int r = 0; r < NumRanks; r++) begin
+        if (self_refresh[r])
+          fail($sformatf("rank %0d still in self-refresh with entries blocked", r));
+      end
+      for (int k = 0; k < 8000; k++) begin
+        @(posedge clk);
+        if (self_refresh != '0) begin
+          fail($sformatf("own self-refresh of ranks %b with entries blocked", self_refresh));
+          break;
+        end
+      end
+      self_block <= 1'b0;
+      foreach (self_before[r]) self_before[r] = self_cycles[r];
+      run(8000);
+      for (int r = 0; r < NumRanks; r++) begin
+        if (soft_ranks[r] && self_cycles[r] == self_before[r]) begin
+          fail($sformatf("idle soft rank %0d not back in self-refresh after the block", r));
+        end
       end
     end
 
