@@ -384,6 +384,12 @@ because they reach the holds and requests of vd_pwr and its DFI low-power
 state in the same cycle.
 vd_pwr therefore also gives vd_ref the self-refresh and tXSDLL flags of
 every rank as they will be in the next cycle.
+vd_ref keeps a flag per rank from the issue register that an SRX sets and a
+REF clears. It makes a soft rank want a refresh slot, and it holds back a
+PHY master request for self-refresh at the update slot's start and again
+before its SRE. While such a request is held back, vd_ref raises
+self_block_o, and vd_pwr takes the soft ranks out of their own self-refresh
+and keeps them out until the PHY drops the request.
 
 The patrol scrubber, vd_dp_scrub, is started by vd_ref_slot once the slot's
 PREA is decided and works while the rank is held. It offers its own ACT, read,
