@@ -71,6 +71,25 @@ def collect(root, top):
                      f"{wns:.1f} / {tns:.1f}, {failing}"))
         good &= wns >= 0
 
+    for corner in ("WC", "BC"):
+        for check, label in (("clk>pclk", "clk_i to pclk_i"), ("pclk>clk", "pclk_i to clk_i")):
+            match = re.search(
+                rf"^{corner}\s+{re.escape(check)}\s+(-?[0-9.]+)\s+(-?[0-9.]+)\s+([0-9]+)",
+                signoff, re.M)
+            if not match:
+                raise Missing(f"{signoff_path}: no {corner} {check} line")
+            wns, failing = float(match.group(1)), int(match.group(3))
+            rows.append((f"{corner} crossing bound, {label} (ps), failing ends",
+                         f"{wns:.1f}, {failing}"))
+            good &= wns >= 0
+        match = re.search(rf"^{corner}\s+words\s+(-?[0-9.]+)\s+\S+\s+([0-9]+)", signoff, re.M)
+        if not match:
+            raise Missing(f"{signoff_path}: no {corner} words line")
+        wns, bounded = float(match.group(1)), int(match.group(2))
+        rows.append((f"{corner} handshake words under the bound (ps), ends",
+                     f"{wns:.1f}, {bounded}"))
+        good &= wns >= 0 and bounded > 0
+
     drc = int(metric(logs / "5_2_route.json", "detailedroute__route__drc_errors"))
     rows.append(("Router DRC violations", str(drc)))
     match = re.search(r"^Unrouted nets\s+([0-9]+)", signoff, re.M)
