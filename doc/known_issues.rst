@@ -6,9 +6,11 @@ Known issues
 ============
 
 Version 1.0 has every feature of the requirements and no known data
-corruption or hang. ``make synth`` of the eight-port controller and ``make
-pnr`` of the four-port build pass on this revision. Target 3 is missed under
-1 KiB bursts in both builds (``target3_burst``, ``target3_burst_bg``). The
+corruption or hang. Under the constraints with clock uncertainty and real
+minimum delays, ``make synth`` of the eight-port controller misses 2.5 ns at
+ideal clocks and a trial ``make pnr`` of the four-port build misses hold at
+the fast corner by 2.3 ps. Target 3 is missed under 1 KiB bursts in both
+builds (``target3_burst``, ``target3_burst_bg``). The
 items below are the tests that fail, the targets that are missed and the
 weaknesses found by review or by probes, each with its reason. A failing
 test stays in the regression, marked ``xfail`` in its list, and does not
@@ -78,6 +80,12 @@ The table lists the requirements' figures that are not met.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
+   * - ``make synth`` of the eight-port controller at 2.5 ns
+     - Missed at ideal clocks by 32.6 ps, see "Timing margin" below.
+   * - ``make pnr`` hold at the fast corner
+     - A trial run missed hold by 2.3 ps at three data pins of the write
+       buffer RAMs at BC, after hold repair with a margin of 10 ps. Routing
+       took back about 12 ps of the slack that repair left there.
 
 1.3 Weaknesses
 --------------
@@ -196,13 +204,25 @@ failing test shows.
        with no older line in the pool, has a case of its own in
        ``unit_soft`` in both builds.
    * - Timing margin
-     - ``make synth`` of the eight-port controller meets 2.5 ns by +59.2 ps
-       at ideal clocks and by +8.8 ps by the layout estimate. The estimate
-       is set by the path from the bank counters of vd_timing (about 80
-       loads) through the evaluation of a hard head and the level 3 pick
-       into the PRE/ACT slot of vd_arb. A kept copy of the counters for the
-       tRCD compares added 448 flip-flops and gained 1.5 ps, so it was not
+     - ``make synth`` of the eight-port controller, with 50 ps of clock
+       uncertainty, misses 2.5 ns at ideal clocks by 32.6 ps on 17
+       endpoints and meets it by +11.8 ps by the layout estimate, so the
+       target fails. The worst path starts at the issue register copy that
+       only vd_pwr reads and runs through vd_pwr into the PRE/ACT decision
+       of vd_arb and the PRE/ACT decode of vd_timing. The second (-26.5 ps)
+       runs from that decode through the evaluation of a hard head and the
+       level 3 pick into the PRE/ACT slot of vd_arb. Nets of 30 to 60 loads,
+       which the ideal-clock timing leaves unbuffered, take 0.5 to 1 ns of
+       each. A kept copy of the bank counters for the tRCD compares added
+       448 flip-flops and gained 1.5 ps on the second path, so it was not
        kept.
+   * - Equivalence guard
+     - The equivalence check of ``make pnr`` runs with its guard against
+       new pulses on clocks, clears and crossings switched off. With the
+       guard on, the checker needs paired registers, which it refuses here
+       because the preset of the APB ready synchronizer comes from a reset
+       synchronizer of two resets, or a best-effort crossing mode, which
+       did not finish within 30 minutes on the four-port netlist.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
