@@ -85,7 +85,13 @@ The table lists the requirements' figures that are not met.
    * - ``make pnr`` hold at the fast corner
      - A trial run missed hold by 2.3 ps at three data pins of the write
        buffer RAMs at BC, after hold repair with a margin of 10 ps. Routing
-       took back about 12 ps of the slack that repair left there.
+       took back about 12 ps of the slack that repair left there. With a
+       margin of 25 ps, repair reached its buffer limit at global routing
+       with hold still 209 ps short, so the margin stays at 10 ps. Before
+       repair, 92,238 endpoints missed hold. The worst were registers
+       behind inputs, whose zero minimum delay meets a clock tree of 460 to
+       680 ps latency, and between registers the tree's 218 ps of skew adds to
+       the 50 ps of hold uncertainty.
 
 1.3 Weaknesses
 --------------
