@@ -228,7 +228,8 @@ failing test shows.
        guard on, the checker needs paired registers, which it refuses here
        because the preset of the APB ready synchronizer comes from a reset
        synchronizer of two resets, or a best-effort crossing mode, which
-       did not finish within 30 minutes on the four-port netlist.
+       gave no proof on the four-port netlist in 58 minutes. That mode with
+       the resets named was not tried.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
