@@ -177,6 +177,32 @@ failing test shows.
      - A used rank that the init table left with CKE low is woken with a PDX
        at the end of init but has had none of the table's mode-register
        writes. The firmware must still give every used rank its commands.
+   * - Reset skew in the register handshake
+     - Every flop of the register handshake is reset by its own domain's
+       reset, and each domain learns of the other's reset only through
+       synchronized lines. The race test of ``unit_csr`` draws reset times,
+       pulse lengths and clock periods at random and lets a synchronizer
+       resolve a cycle late, but a zero-delay simulation gives all flops on
+       one reset net the same reset time, so it cannot show a reset that
+       reaches two flops at different times. The absence of such paths
+       rests on reading the RTL (design review, section 12). No tool here
+       checks reset domain crossings.
+   * - Postponed refresh past eight
+     - Found by reading vd_ref, not reproduced. A soft rank takes no
+       refresh slot while tXSDLL runs after an SRX, and its credit still
+       counts. A busy soft rank at a credit of 8 whose tXSDLL after an
+       update slot's SRX covers the start of its own window could reach a
+       credit of 9, one REF more than DDR4 allows to be postponed. With the
+       DDR4-3200 set this needs an update slot longer than about W - 108
+       cycles.
+   * - Wait of a held PHY master request
+     - A PHY master request for self-refresh that the update slot holds
+       back because a rank owes its REF is acknowledged at the latest in
+       the second update slot after the first one that held it back
+       (section 14.3 of the specification). The tests reach this with the
+       owed REF taken in the rank's own refresh slot. The cases of a soft
+       rank at a credit of -8 and of several soft ranks owing at once rest
+       on reading the slot choice, not on a run.
    * - Scrub walk wrap
      - The wrap of the walk at 2^(28 - SCRUB_ROWS) lines is checked in
        ``unit_dp`` but is not reached in a top-level run. The maintenance
