@@ -235,6 +235,16 @@ module tb_top;
 `endif
 `endif
 
+  // Update slot start, which the self-refresh race tests align to. A netlist
+  // keeps no such name, and no gate-level run uses it.
+  logic upd_slot_start;
+
+`ifdef VD_GATES
+  assign upd_slot_start = 1'b0;
+`else
+  assign upd_slot_start = u_dut.u_ref.u_upd.start_i;
+`endif
+
   vd_power_monitor #(
     .NumLoads(NumLoadNames)
   ) u_pwr (

@@ -1037,13 +1037,13 @@ localparam int unsigned SrWaitLead = 300;
 longint sr_upd_starts[$];
 
 always @(posedge clk) begin
-  if (u_dut.u_ref.u_upd.start_i) sr_upd_starts.push_back(longint'(now_cycle));
+  if (upd_slot_start) sr_upd_starts.push_back(longint'(now_cycle));
 end
 
 // First cycle of the next update slot, as the watcher above records it
 task automatic next_update_start(output longint start);
   @(posedge clk);
-  while (!u_dut.u_ref.u_upd.start_i) @(posedge clk);
+  while (!upd_slot_start) @(posedge clk);
   @(negedge clk);
   start = sr_upd_starts[$];
 endtask
