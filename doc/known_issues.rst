@@ -81,7 +81,7 @@ The table lists the requirements' figures that are not met.
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
    * - ``make synth`` of the eight-port controller at 2.5 ns
-     - Missed at ideal clocks by 32.6 ps, see "Timing margin" below.
+     - Missed at ideal clocks by 94.2 ps, see "Timing margin" below.
    * - ``make pnr`` hold at the fast corner
      - A trial run missed hold by 2.3 ps at three data pins of the write
        buffer RAMs at BC, after hold repair with a margin of 10 ps. Routing
@@ -237,17 +237,17 @@ failing test shows.
        ``unit_soft`` in both builds.
    * - Timing margin
      - ``make synth`` of the eight-port controller, with 50 ps of clock
-       uncertainty, misses 2.5 ns at ideal clocks by 32.6 ps on 17
-       endpoints and meets it by +11.8 ps by the layout estimate, so the
-       target fails. The worst path starts at the issue register copy that
-       only vd_pwr reads and runs through vd_pwr into the PRE/ACT decision
-       of vd_arb and the PRE/ACT decode of vd_timing. The second (-26.5 ps)
-       runs from that decode through the evaluation of a hard head and the
-       level 3 pick into the PRE/ACT slot of vd_arb. Nets of 30 to 60 loads,
-       which the ideal-clock timing leaves unbuffered, take 0.5 to 1 ns of
-       each. A kept copy of the bank counters for the tRCD compares added
-       448 flip-flops and gained 1.5 ps on the second path, so it was not
-       kept.
+       uncertainty, misses 2.5 ns at ideal clocks by 94.2 ps on 172
+       endpoints and meets it by +23.6 ps by the layout estimate, so the
+       target fails. The failing paths start at the issue register copies of
+       vd_arb. The worst runs from the copy that vd_pwr reads through the
+       maintenance request of vd_pwr into the PRE/ACT decision of vd_arb and
+       back into the issue register. The second (-80.9 ps) runs from the
+       soft rank's copy, whose bits drive 30 to 36 loads each, through the
+       pool into its order matrix. Nets of 30 to 60 loads, which the
+       ideal-clock timing leaves unbuffered, take 0.5 to 1 ns of each. The
+       four-port build, which ``make pnr`` synthesizes, meets 2.5 ns by
+       +62.3 ps at ideal clocks. No RTL change for these paths was tried.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
        new pulses on clocks, clears and crossings switched off. With the
