@@ -250,12 +250,14 @@ failing test shows.
        +62.3 ps at ideal clocks. No RTL change for these paths was tried.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
-       new pulses on clocks, clears and crossings switched off. With the
-       guard on, the checker needs paired registers, which it refuses here
-       because the preset of the APB ready synchronizer comes from a reset
-       synchronizer of two resets, or a best-effort crossing mode, which
-       gave no proof on the four-port netlist in 58 minutes. That mode with
-       the resets named was not tried.
+       new pulses on clocks, clears and crossings switched off. With two
+       clocks the checker runs the guard only on paired registers or in a
+       best-effort crossing mode. With paired registers it gave no answer on
+       the synthesized four-port netlist of this revision, because synthesis
+       merges and copies registers, so not every register has a partner.
+       Synthesis that keeps every register was not run. The best-effort
+       mode gave no proof on an earlier four-port netlist in 58 minutes, and
+       was not run with the resets named.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
