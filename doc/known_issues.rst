@@ -8,8 +8,8 @@ Known issues
 Version 1.0 has every feature of the requirements and no known data
 corruption or hang. Under the constraints with clock uncertainty and real
 minimum delays, ``make synth`` of the eight-port controller misses 2.5 ns at
-ideal clocks and a trial ``make pnr`` of the four-port build misses hold at
-the fast corner by 2.3 ps. Target 3 is missed under 1 KiB bursts in both
+ideal clocks by 94.2 ps, and ``make pnr`` of the four-port build passes.
+Target 3 is missed under 1 KiB bursts in both
 builds (``target3_burst``, ``target3_burst_bg``). The
 items below are the tests that fail, the targets that are missed and the
 weaknesses found by review or by probes, each with its reason. A failing
@@ -82,16 +82,6 @@ The table lists the requirements' figures that are not met.
        idle patterns meet it.
    * - ``make synth`` of the eight-port controller at 2.5 ns
      - Missed at ideal clocks by 94.2 ps, see "Timing margin" below.
-   * - ``make pnr`` hold at the fast corner
-     - A trial run missed hold by 2.3 ps at three data pins of the write
-       buffer RAMs at BC, after hold repair with a margin of 10 ps. Routing
-       took back about 12 ps of the slack that repair left there. With a
-       margin of 25 ps, repair reached its buffer limit at global routing
-       with hold still 209 ps short, so the margin stays at 10 ps. Before
-       repair, 92,238 endpoints missed hold. The worst were registers
-       behind inputs, whose zero minimum delay meets a clock tree of 460 to
-       680 ps latency, and between registers the tree's 218 ps of skew adds to
-       the 50 ps of hold uncertainty.
 
 1.3 Weaknesses
 --------------
@@ -248,6 +238,14 @@ failing test shows.
        ideal-clock timing leaves unbuffered, take 0.5 to 1 ns of each. The
        four-port build, which ``make pnr`` synthesizes, meets 2.5 ns by
        +62.3 ps at ideal clocks. No RTL change for these paths was tried.
+   * - Hold buffering
+     - ``make pnr`` meets hold at both corners, but its hold repair reached
+       its buffer limit after clock tree synthesis (128,123 buffers) and
+       added 130,535 more after global routing. Inputs with a minimum delay
+       of 0 ps meet a clock tree of about 460 to 680 ps of latency, so
+       nearly every register behind an input needs padding. Modelling the
+       clock latency of the neighbouring logic on the input delays, or
+       bounding the tree's skew, was not tried.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
        new pulses on clocks, clears and crossings switched off. With two
