@@ -1028,10 +1028,13 @@ findings and the cases that hold are listed in the table below.
        word is loaded before the request rises, which the RTL no longer
        does.
      - low
-     - Open. Both paths should be timed to one period of the receiving
-       clock (set_max_delay -datapath_only, which the asynchronous clock
-       groups must not override), and the comment corrected.
-     - none
+     - Fixed. syn/vd_ddrc.sdc replaces the asynchronous clock groups by a
+       maximum delay of one clk_i period (2.5 ns, clock latency excluded)
+       on every path between the two clocks, and its comment describes the
+       words as the RTL loads them. Sign-off reports the worst crossing path
+       per direction and corner and fails when a path is not under the bound
+       or no word register is found.
+     - make pnr (84 word paths, +2,056.6 ps at WC)
    * - 5
      - APB reset alone, in each of ApbLink, ApbIdle, ApbWait and ApbRelease
        and each core state, with pulses from 0.05 ns. link stays low until
