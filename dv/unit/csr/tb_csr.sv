@@ -894,6 +894,15 @@ module tb_csr;
   // ===========================================================================
   // Sequences
   // ===========================================================================
+
+  // Model state that a core reset clears
+  task automatic forget_core_model();
+    shadow_regs.delete();
+    active_model    = '0;
+    init_done_model = 0;
+    clear_expected_counts();
+  endtask
+
   task automatic reset_both();
     rst_raw_n       = 1'b0;
     apb_bus.presetn = 1'b0;
@@ -909,10 +918,7 @@ module tb_csr;
     repeat (4) @(posedge clk);
     rst_raw_n       = 1'b1;
     apb_bus.presetn = 1'b1;
-    shadow_regs.delete();
-    active_model    = '0;
-    init_done_model = 0;
-    clear_expected_counts();
+    forget_core_model();
   endtask
 
   // Access until the core answers, used after a core reset
@@ -2047,10 +2053,7 @@ module tb_csr;
       apb(1'b0, RegId, 32'h0, 4'h0, data, err, aborted);
       check(err, "access just after a core reset completed without PSLVERR");
       wait_core_alive(20, refused);
-      shadow_regs.delete();
-      active_model    = '0;
-      init_done_model = 0;
-      clear_expected_counts();
+      forget_core_model();
       rd_check(RegSoft, 32'h0, "SOFT after a core reset, the write was not replayed");
       rd_check(RegStatus, 32'h0, "STATUS after a core reset");
     end
@@ -2076,10 +2079,7 @@ module tb_csr;
       rd_check(RegSoft, 32'h0, "SOFT after a short core reset, the write was not replayed");
       rd_check(RegStatus, 32'h0, "STATUS after a short core reset");
     end
-    shadow_regs.delete();
-    active_model    = '0;
-    init_done_model = 0;
-    clear_expected_counts();
+    forget_core_model();
   endtask
 
   // Wait states of a refused access while the core is in reset
@@ -2249,10 +2249,7 @@ module tb_csr;
     repeat (4) @(posedge pclk);
     rst_raw_n = 1'b1;
     wait_core_alive(60, refused);
-    shadow_regs.delete();
-    active_model    = '0;
-    init_done_model = 0;
-    clear_expected_counts();
+    forget_core_model();
   endtask
 
   // A core reset while the APB side leaves its own reset. The APB pulse takes
