@@ -8,7 +8,8 @@ Known issues
 Version 1.0 has every feature of the requirements and no known data
 corruption or hang. Under the constraints with clock uncertainty and real
 minimum delays, ``make synth`` of the eight-port controller misses 2.5 ns at
-ideal clocks by 94.2 ps, and ``make pnr`` of the four-port build passes.
+ideal clocks by 25.5 ps, and ``make pnr`` has not been run on the RTL of
+this revision.
 Target 3 is missed under 1 KiB bursts in both
 builds (``target3_burst``, ``target3_burst_bg``). The
 items below are the tests that fail, the targets that are missed and the
@@ -81,7 +82,7 @@ The table lists the requirements' figures that are not met.
      - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
        idle patterns meet it.
    * - ``make synth`` of the eight-port controller at 2.5 ns
-     - Missed at ideal clocks by 94.2 ps, see "Timing margin" below.
+     - Missed at ideal clocks by 25.5 ps, see "Timing margin" below.
 
 1.3 Weaknesses
 --------------
@@ -227,17 +228,19 @@ failing test shows.
        ``unit_soft`` in both builds.
    * - Timing margin
      - ``make synth`` of the eight-port controller, with 50 ps of clock
-       uncertainty, misses 2.5 ns at ideal clocks by 94.2 ps on 172
-       endpoints and meets it by +23.6 ps by the layout estimate, so the
-       target fails. The failing paths start at the issue register copies of
-       vd_arb. The worst runs from the copy that vd_pwr reads through the
-       maintenance request of vd_pwr into the PRE/ACT decision of vd_arb and
-       back into the issue register. The second (-80.9 ps) runs from the
-       soft rank's copy, whose bits drive 30 to 36 loads each, through the
-       pool into its order matrix. Nets of 30 to 60 loads, which the
-       ideal-clock timing leaves unbuffered, take 0.5 to 1 ns of each. The
-       four-port build, which ``make pnr`` synthesizes, meets 2.5 ns by
-       +62.3 ps at ideal clocks. No RTL change for these paths was tried.
+       uncertainty, misses 2.5 ns at ideal clocks by 25.5 ps on 5
+       endpoints and meets it by +33.2 ps by the layout estimate, so the
+       target fails. This is after two attempts on the RTL: the decoded
+       entry, exit and soft CAS slot fields of the issue register, the
+       power hold from them, per-rank tRAS bound registers (-94.2 ps to
+       -83.3 ps), and registered CAS decodes by rank and bank in
+       vd_timing_state (-25.5 ps). The failing paths end in vd_arb's CAS
+       slot registers, from the soft rank's issue register copy through
+       the soft CAS candidates.
+   * - Layout of this revision
+     - ``make pnr`` has not been run on the RTL of this revision, so no
+       layout, hold, crossing or equivalence figure of it exists. The last
+       run was on the RTL before the timing changes above.
    * - Hold buffering
      - ``make pnr`` meets hold at both corners, but its hold repair reached
        its buffer limit after clock tree synthesis (128,123 buffers) and

@@ -807,6 +807,23 @@ module vd_arb
   // cycle late from here. Each group has a copy of its own, so the decision
   // drives only these flops and synthesis does not merge them into one net
   // that crosses the die.
+  // Beside the decided commands, each copy carries the decision decoded by
+  // rank from the slots and grants: the power-down and self-refresh entries
+  // and exits, whose CKE change the power unit's hold needs early in its
+  // cycle, and the CAS slot that a soft CAS was taken from, which the pool
+  // would otherwise find by comparing the decided CAS with its candidates.
+  logic [Ranks-1:0] low_enter, low_exit;
+  logic [Ranks-1:0][1:0] soft_slot;
+
+  always_comb begin
+    for (int r = 0; r < Ranks; r++) begin
+      low_enter[r]    = maint_ack[r] && (maint_slot_q[r].req.cmd inside {CmdPde, CmdSre});
+      low_exit[r]     = maint_ack[r] && (maint_slot_q[r].req.cmd inside {CmdPdx, CmdSrx});
+      soft_slot[r][0] = cas_grant[r] && (cas_pick_slot[r].src == SrcSoft) && !cas_alt[r];
+      soft_slot[r][1] = cas_grant[r] && (cas_pick_slot[r].src == SrcSoft) && cas_alt[r];
+    end
+  end
+
   for (genvar c = 0; c < NumIssueCopies; c++) begin : g_issue
     (* keep *) issued_t issued_q;
 
@@ -814,7 +831,14 @@ module vd_arb
       if (!rst_ni) begin
         issued_q <= '0;
       end else begin
-        issued_q <= '{cas: cas_issue, pa: pa_issue, ack: NumRanks'(maint_ack)};
+        issued_q <= '{
+            cas: cas_issue,
+            pa: pa_issue,
+            ack: NumRanks'(maint_ack),
+            low_enter: NumRanks'(low_enter),
+            low_exit: NumRanks'(low_exit),
+            soft_slot: (2 * NumRanks)'(soft_slot)
+        };
       end
     end
 
@@ -921,6 +945,18 @@ module vd_arb
   // only the wait after a command of the rank keeps it from a second one
   `VD_ASSERT(a_maint_ack_once, (maint_ack & issued_o[CopyPwr].ack) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_hard_cas_rank, !cas_issue.valid || cas_rank_ok, clk_i, rst_ni)
+  // The decoded fields of the issue register agree with the decided commands
+  `VD_ASSERT(a_low_enter_cmd,
+             (low_enter == '0) || (pa_issue.cmd inside {CmdPde, CmdSre} && low_enter == maint_ack),
+             clk_i, rst_ni)
+  `VD_ASSERT(a_low_exit_cmd,
+             (low_exit == '0) || (pa_issue.cmd inside {CmdPdx, CmdSrx} && low_exit == maint_ack),
+             clk_i, rst_ni)
+  `VD_ASSERT(
+      a_soft_slot_cas,
+      (soft_slot == '0) || (cas_issue.valid && cas_issue.src == SrcSoft && soft_slot[cas_issue.rank] != '0),
+      clk_i, rst_ni)
+  `VD_ASSERT_ONEHOT0(a_soft_slot_onehot, soft_slot, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_cas_known, cas_issue.valid, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_pa_known, pa_issue.valid, clk_i, rst_ni)
   `VD_ASSERT(a_cas_head_held, !cas_issue.valid || cas_head_held, clk_i, rst_ni)

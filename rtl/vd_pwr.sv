@@ -164,6 +164,8 @@ module vd_pwr
       .hold_o      (hold_o[r]),
       .maint_ack_i (maint_ack[r]),
       .ack_cmd_i   (pa_issue.cmd),
+      .enter_i     (issued_i.low_enter[r]),
+      .exit_i      (issued_i.low_exit[r]),
       .act_i       (act[r]),
       .work_i      (work[r]),
       .pending_i   (pending_q[r]),

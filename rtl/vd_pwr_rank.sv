@@ -41,6 +41,8 @@ module vd_pwr_rank
     output logic       hold_o,
     input  logic       maint_ack_i,
     input  cmd_e       ack_cmd_i,
+    input  logic       enter_i,      // the acknowledge is of a PDE or SRE
+    input  logic       exit_i,       // the acknowledge is of a PDX or SRX
     input  logic       act_i,
     input  logic       work_i,
     input  logic       pending_i,
@@ -262,10 +264,13 @@ module vd_pwr_rank
   // alone, the issue register among them. It drops a cycle after a wake that
   // meets an entry not yet issued. A rank with CKE low is held whoever
   // lowered it, which also keeps normal commands from a rank that init never
-  // woke.
+  // woke. CKE is taken from the issue register's decoded entry and exit, as
+  // low_now has it, without the decode of the acknowledged command.
+  logic low_hold;
   logic own_hold;
 
-  assign own_hold   = ready_i && (low_now || (power_d == PowerUp && target_q != TargetUp));
+  assign low_hold   = enter_i || (!exit_i && (power_q != PowerUp));
+  assign own_hold   = ready_i && (low_hold || target_q != TargetUp);
   assign hold_o     = own_hold || ref_hold_i || sys_hold_i;
   // The refresh unit reads the acknowledge from its own issue register copy
   assign ref_own_o  = (ack_src_q == ShownRef);
@@ -424,6 +429,7 @@ module vd_pwr_rank
   assign exit_shown = quiet_i && show.valid && is_exit(show.cmd);
 
   `VD_ASSERT(a_ack_was_shown, maint_ack_i |-> ack_src_q != ShownNone, clk_i, rst_ni)
+  `VD_ASSERT(a_low_hold_is_low, low_hold == low_now, clk_i, rst_ni)
   `VD_ASSERT(a_ack_masks_request, maint_ack_i |-> !maint_o.valid, clk_i, rst_ni)
   `VD_ASSERT(a_one_ack, !((maint_ack_i && ref_own_o || ref_drop_o) && sys_ack_o), clk_i, rst_ni)
   `VD_ASSERT(a_drop_in_self, drop_ref_q || drop_sys_q |-> $past(power_d == PowerSelf && own_d),

@@ -309,23 +309,44 @@ module vd_soft
   // ===========================================================================
   // The soft CAS in the issue register was sent two cycles before as one of
   // the two CAS candidates of its rank. The pool takes the entries of the
-  // candidates sent one cycle before, and here only the two candidates of the
-  // rank are compared with the issue register, instead of every line.
+  // candidates sent one cycle before, and the issue register names the
+  // rank's CAS slot that the decision took, so no line is compared with the
+  // decided CAS. The keys of the decided candidates are kept for the check
+  // that the slot named is the candidate with the CAS's key.
   cas_sent_t [NumRanks-1:0][1:0] cas_sent_d, cas_sent_q;
-  logic      [NumRanks-1:0][1:0] decided_valid_q;
-  cas_key_t  [NumRanks-1:0][1:0] decided_key_q;
-  cas_key_t                      prev_key;
   logic      [NumRanks-1:0][1:0] sent_valid;
   pool_idx_t [NumRanks-1:0][1:0] sent_entry;
   logic      [NumRanks-1:0][1:0] cas_match;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cas_sent_q      <= '0;
+      cas_sent_q <= '0;
+    end else begin
+      cas_sent_q <= cas_sent_d;
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      for (int k = 0; k < 2; k++) begin
+        sent_valid[r][k] = cas_sent_q[r][k].valid;
+        sent_entry[r][k] = cas_sent_q[r][k].entry;
+        cas_match[r][k]  = issued_i.soft_slot[r][k];
+      end
+    end
+  end
+
+`ifndef VD_NO_ASSERT
+  logic     [NumRanks-1:0][1:0] decided_valid_q;
+  cas_key_t [NumRanks-1:0][1:0] decided_key_q;
+  cas_key_t                     prev_key;
+  logic     [NumRanks-1:0][1:0] key_match;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       decided_valid_q <= '0;
       decided_key_q   <= '0;
     end else begin
-      cas_sent_q <= cas_sent_d;
       for (int r = 0; r < NumRanks; r++) begin
         for (int k = 0; k < 2; k++) begin
           decided_valid_q[r][k] <= cas_sent_q[r][k].valid;
@@ -345,13 +366,14 @@ module vd_soft
   always_comb begin
     for (int r = 0; r < NumRanks; r++) begin
       for (int k = 0; k < 2; k++) begin
-        sent_valid[r][k] = cas_sent_q[r][k].valid;
-        sent_entry[r][k] = cas_sent_q[r][k].entry;
-        cas_match[r][k]  = cas_prev.valid && (cas_prev.rank == rank_t'(r)) &&
-                           decided_valid_q[r][k] && (decided_key_q[r][k] == prev_key);
+        key_match[r][k] = cas_prev.valid && (cas_prev.rank == rank_t'(r)) &&
+                          decided_valid_q[r][k] && (decided_key_q[r][k] == prev_key);
       end
     end
   end
+
+  `VD_ASSERT(a_slot_has_key, cas_match == key_match, clk_i, rst_ni)
+`endif
 
   // ===========================================================================
   // Pool

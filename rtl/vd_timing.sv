@@ -69,13 +69,14 @@ module vd_timing
   phase_mask_t  [   NumPhases-1:0]                                  ras_after;
   phase_reach_t [   NumPhases-1:0]                                  rcd_reach;
   logic         [    PhaseMax-1:0][   CntWidth:0]                   rcd_within;
-  logic         [   NumPhases-1:0][   CntWidth:0]                   ras_within;
+  logic         [       Ranks-1:0][NumPhases-1:0][      CntWidth:0] ras_within;
   rank_view_t   [       Ranks-1:0]                                  rank;
   own_view_t    [  Requestors-1:0]                                  own;
 
   vd_timing_limit #(
     .CntWidth    (CntWidth),
-    .LongCntWidth(LongCntWidth)
+    .LongCntWidth(LongCntWidth),
+    .RasCopies   (Ranks)
   ) u_limit (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),

@@ -9,7 +9,8 @@ module vd_timing_limit
   import vd_timing_pkg::*;
 #(
   parameter int unsigned CntWidth     = 7,
-  parameter int unsigned LongCntWidth = 11
+  parameter int unsigned LongCntWidth = 11,
+  parameter int unsigned RasCopies    = 1    // copies of ras_within_o
 ) (
     input logic                clk_i,
     // Assertions read the reset synchronously in disable iff
@@ -36,8 +37,8 @@ module vd_timing_limit
     output phase_reach_t [NumPhases-1:0] rcd_reach_o,  // tRC reload past tRCD
 
     // The bounds plus NumPhases, capped just above the counter range
-    output logic [ PhaseMax-1:0][CntWidth:0] rcd_within_o,
-    output logic [NumPhases-1:0][CntWidth:0] ras_within_o
+    output logic [ PhaseMax-1:0][   CntWidth:0]             rcd_within_o,
+    output logic [RasCopies-1:0][NumPhases-1:0][CntWidth:0] ras_within_o
 );
 
   typedef logic [CntWidth-1:0] cnt_t;
@@ -290,11 +291,25 @@ module vd_timing_limit
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rcd_within_o <= '0;
-      ras_within_o <= '0;
     end else begin
       for (int k = 0; k < PhaseMax; k++) rcd_within_o[k] <= within_of(rcd_bound_d[k]);
-      for (int q = 0; q < NumPhases; q++) ras_within_o[q] <= within_of(ras_bound_d[q]);
     end
+  end
+
+  // The tRAS bound is read by the PRE check of every bank, so each group of
+  // readers has a register of its own, kept apart in synthesis
+  for (genvar c = 0; c < RasCopies; c++) begin : g_ras_within
+    (* keep *) logic [NumPhases-1:0][CntWidth:0] ras_within_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        ras_within_q <= '0;
+      end else begin
+        for (int q = 0; q < NumPhases; q++) ras_within_q[q] <= within_of(ras_bound_d[q]);
+      end
+    end
+
+    assign ras_within_o[c] = ras_within_q;
   end
 
   // ===========================================================================

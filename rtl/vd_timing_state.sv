@@ -31,7 +31,7 @@ module vd_timing_state
     input phase_mask_t  [   NumPhases-1:0]                                  ras_after_i,
     input phase_reach_t [   NumPhases-1:0]                                  rcd_reach_i,
     input logic         [    PhaseMax-1:0][   CntWidth:0]                   rcd_within_i,
-    input logic         [   NumPhases-1:0][   CntWidth:0]                   ras_within_i,
+    input logic         [       Ranks-1:0][NumPhases-1:0][      CntWidth:0] ras_within_i,
 
     // Decision of the current cycle, for the assertions
     /* verilator lint_off UNUSEDSIGNAL */
@@ -223,8 +223,18 @@ module vd_timing_state
     phase_mask_t              phase;    // one-hot
   } pa_dec_t;
 
+  // The bank and group of the registered CAS decode are read through the
+  // per-rank registers below
+  /* verilator lint_off UNUSEDSIGNAL */
   cas_dec_t cas_dec_d, cas_dec_q;
+  /* verilator lint_on UNUSEDSIGNAL */
   pa_dec_t pa_dec_d, pa_dec_q;
+
+  // The CAS decode by rank and bank, and by rank and group, registered as
+  // well, so that the per-rank read and write bits do not fan out to every
+  // bank of the rank at the start of the evaluation
+  logic [Ranks-1:0][NumBanks-1:0] rd_bank_q, wr_bank_q;
+  logic [Ranks-1:0][NumBankGroups-1:0] rd_group_q, wr_group_q;
 
   // Each decoded field is the OR over ranks of the granted rank's own
   // decode, which is ready before the grant.
@@ -308,11 +318,21 @@ module vd_timing_state
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      cas_dec_q <= '0;
-      pa_dec_q  <= '0;
+      cas_dec_q  <= '0;
+      pa_dec_q   <= '0;
+      rd_bank_q  <= '0;
+      wr_bank_q  <= '0;
+      rd_group_q <= '0;
+      wr_group_q <= '0;
     end else begin
       cas_dec_q <= cas_dec_d;
       pa_dec_q  <= pa_dec_d;
+      for (int r = 0; r < Ranks; r++) begin
+        rd_bank_q[r]  <= cas_dec_d.rd[r] ? cas_dec_d.bank : '0;
+        wr_bank_q[r]  <= cas_dec_d.wr[r] ? cas_dec_d.bank : '0;
+        rd_group_q[r] <= cas_dec_d.rd[r] ? cas_dec_d.group : '0;
+        wr_group_q[r] <= cas_dec_d.wr[r] ? cas_dec_d.group : '0;
+      end
     end
   end
 
@@ -354,8 +374,8 @@ module vd_timing_state
         logic act_bank, pre_bank, rd_bank, wr_bank;
         act_bank      = act_here && pa_dec_q.bank[b];
         pre_bank      = pre_any && pa_dec_q.bank[b];
-        rd_bank       = rd_here && cas_dec_q.bank[b];
-        wr_bank       = wr_here && cas_dec_q.bank[b];
+        rd_bank       = rd_bank_q[r][b];
+        wr_bank       = wr_bank_q[r][b];
 
         rc_now[r][b]  = act_bank ? pick(load_i[LoadRc], pa_phase) : count(rc_q[r][b]);
         rp_now[r][b]  = pre_bank ? pick(load_i[LoadRp], pa_phase) : count(rp_q[r][b]);
@@ -369,8 +389,8 @@ module vd_timing_state
       for (int g = 0; g < NumBankGroups; g++) begin
         logic act_group, rd_group, wr_group;
         act_group         = act_here && pa_dec_q.group[g];
-        rd_group          = rd_here && cas_dec_q.group[g];
-        wr_group          = wr_here && cas_dec_q.group[g];
+        rd_group          = rd_group_q[r][g];
+        wr_group          = wr_group_q[r][g];
 
         rrd_l_now[r][g]   = act_group ? pick(load_i[LoadRrdL], pa_phase) : count(rrd_l_q[r][g]);
         rd_rd_l_now[r][g] = rd_group ? pick(load_i[LoadCcdL], cas_phase) : count(rd_rd_l_q[r][g]);
@@ -678,14 +698,14 @@ module vd_timing_state
         logic act_bank, pre_bank, rd_bank, wr_bank;
         act_bank = act_here && pa_dec_q.bank[b];
         pre_bank = pre_any && pa_dec_q.bank[b];
-        rd_bank = rd_here && cas_dec_q.bank[b];
-        wr_bank = wr_here && cas_dec_q.bank[b];
+        rd_bank = rd_bank_q[r][b];
+        wr_bank = wr_bank_q[r][b];
 
         rank_o[r].bank_cas[b] =
             reach_less_sel(act_bank, pa_phase, rcd_reach_i, rc_q[r][b], rcd_within_i);
         rank_o[r].bank_cas_m[b] = rank_o[r].bank_cas[b][NumPhases-1:0];
         rank_o[r].bank_pre_m[b] =
-            after_less_sel(act_bank, pa_phase, ras_after_i, rc_q[r][b], ras_within_i) &
+            after_less_sel(act_bank, pa_phase, ras_after_i, rc_q[r][b], ras_within_i[r]) &
             after_sel(rd_bank, cas_phase, load_after_i[LoadRtp], rtp_q[r][b]) &
             after_sel(wr_bank, cas_phase, load_after_i[LoadWrPre], wr_q[r][b]);
         rank_o[r].bank_act_m[b] = after_sel(act_bank, pa_phase, load_after_i[LoadRc], rc_q[r][b]) &
@@ -695,8 +715,8 @@ module vd_timing_state
       for (int g = 0; g < NumBankGroups; g++) begin
         logic act_group, rd_group, wr_group;
         act_group = act_here && pa_dec_q.group[g];
-        rd_group = rd_here && cas_dec_q.group[g];
-        wr_group = wr_here && cas_dec_q.group[g];
+        rd_group = rd_group_q[r][g];
+        wr_group = wr_group_q[r][g];
 
         rank_o[r].group_rd[g] = reach_sel(rd_group, cas_phase, load_i[LoadCcdL], rd_rd_l_q[r][g]) &
             reach_sel(wr_group, cas_phase, load_i[LoadWtrL], wr_rd_l_q[r][g]);
@@ -842,7 +862,7 @@ module vd_timing_state
                                      {1'b0, rcd_bound_i[k]} + (LimitWidth + 1)'(NumPhases)));
         end
         for (int q = 0; q < NumPhases; q++) begin
-          within_ok = within_ok && (held_within(rc_q[r][b], ras_within_i[q]) ==
+          within_ok = within_ok && (held_within(rc_q[r][b], ras_within_i[r][q]) ==
                                     ({1'b0, limit_t'(rc_q[r][b])} <=
                                      {1'b0, ras_bound_i[q]} + (LimitWidth + 1)'(NumPhases)));
         end

@@ -196,10 +196,16 @@ package vd_pkg;
   } issue_t;
 
   // Decision of one cycle, as the consumers take it from the issue register
+  // The fields after ack decode the decision for consumers that read it
+  // early in their cycle: each is loaded from the arbiter's choice, which it
+  // knows before the decided command is assembled.
   typedef struct packed {
-    issue_t              cas;
-    issue_t              pa;
-    logic [NumRanks-1:0] ack;  // maintenance request of the rank taken
+    issue_t                   cas;
+    issue_t                   pa;
+    logic [NumRanks-1:0]      ack;        // maintenance request of the rank taken
+    logic [NumRanks-1:0]      low_enter;  // that request was a PDE or SRE
+    logic [NumRanks-1:0]      low_exit;   // that request was a PDX or SRX
+    logic [NumRanks-1:0][1:0] soft_slot;  // soft CAS taken from the rank's CAS slot k
   } issued_t;
 
   // Consumer groups, each with its own copy of the issue register

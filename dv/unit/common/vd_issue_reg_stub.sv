@@ -3,22 +3,32 @@
 // =============================================================================
 
 // A bench that decides commands in place of the arbiter feeds its unit the
-// decisions one cycle later, as the arbiter's issue register does
+// decisions one cycle later, as the arbiter's issue register does. The
+// bench names the soft CAS slot its CAS came from; it decides no
+// maintenance request, so no acknowledge, entry or exit is set.
 module vd_issue_reg_stub
   import vd_pkg::*;
 (
-    input  logic    clk_i,
-    input  logic    rst_ni,
-    input  issue_t  cas_i,
-    input  issue_t  pa_i,
-    output issued_t issued_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  issue_t                      cas_i,
+    input  issue_t                      pa_i,
+    input  logic    [NumRanks-1:0][1:0] soft_slot_i,
+    output issued_t                     issued_o
 );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       issued_o <= '0;
     end else begin
-      issued_o <= '{cas: cas_i, pa: pa_i, ack: '0};
+      issued_o <= '{
+          cas: cas_i,
+          pa: pa_i,
+          ack: '0,
+          low_enter: '0,
+          low_exit: '0,
+          soft_slot: soft_slot_i
+      };
     end
   end
 

@@ -48,11 +48,12 @@ module tb_dp;
   issued_t                   issue_reg;
 
   vd_issue_reg_stub u_issue_reg (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .cas_i   (cas_issue),
-    .pa_i    (pa_issue),
-    .issued_o(issue_reg)
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cas_i      (cas_issue),
+    .pa_i       (pa_issue),
+    .soft_slot_i('0),
+    .issued_o   (issue_reg)
   );
 
   vd_dp u_dp (

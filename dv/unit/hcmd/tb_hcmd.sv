@@ -66,11 +66,12 @@ module tb_hcmd;
   // the decision from the issue register in the next cycle, as from the
   // arbiter.
   vd_issue_reg_stub u_issue_reg (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .cas_i   (cas_issue),
-    .pa_i    (pa_issue),
-    .issued_o(issued)
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cas_i      (cas_issue),
+    .pa_i       (pa_issue),
+    .soft_slot_i('0),
+    .issued_o   (issued)
   );
 
   // ===========================================================================

@@ -113,10 +113,17 @@ module tb_pwr;
       hold_seen  <= '0;
       low_seen   <= '1;
     end else begin
-      issued     <= '{cas: dec_cas, pa: dec_pa, ack: dec_ack};
+      issued <= '{
+          cas: dec_cas,
+          pa: dec_pa,
+          ack: dec_ack,
+          low_enter: (dec_pa.cmd inside {CmdPde, CmdSre}) ? dec_ack : '0,
+          low_exit: (dec_pa.cmd inside {CmdPdx, CmdSrx}) ? dec_ack : '0,
+          soft_slot: '0
+      };
       maint_seen <= maint;
-      hold_seen  <= hold;
-      low_seen   <= low;
+      hold_seen <= hold;
+      low_seen <= low;
     end
   end
 

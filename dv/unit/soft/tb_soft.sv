@@ -104,6 +104,7 @@ module tb_soft;
   issue_t                                     pa_issue;
   issue_t                                     stub_cas;
   issue_t                                     stub_pa;
+  logic             [      NumRanks-1:0][1:0] stub_slot;
   issue_t                                     arb_cas;
   issue_t                                     arb_pa;
   issued_t          [NumIssueCopies-1:0]      arb_issued;
@@ -178,11 +179,12 @@ module tb_soft;
 
   // Issue register of the stub, loaded as the arbiter loads its copies
   vd_issue_reg_stub u_issue_reg (
-    .clk_i   (clk),
-    .rst_ni  (rst_n),
-    .cas_i   (stub_cas),
-    .pa_i    (stub_pa),
-    .issued_o(stub_issued)
+    .clk_i      (clk),
+    .rst_ni     (rst_n),
+    .cas_i      (stub_cas),
+    .pa_i       (stub_pa),
+    .soft_slot_i(stub_slot),
+    .issued_o   (stub_issued)
   );
 
   assign issued = use_arb ? arb_issued[CopySoft] : stub_issued;
@@ -458,8 +460,9 @@ module tb_soft;
     int     ranks  [$];
     int     choices[$];
 
-    cas = '0;
-    pa  = '0;
+    cas       = '0;
+    pa        = '0;
+    stub_slot = '0;
 
     // CAS of a soft rank, first slot unless it was dropped. Rank 3 takes
     // none while a PREA waits for it.
@@ -469,8 +472,9 @@ module tb_soft;
     end
     if (ranks.size() > 0 && pick(99) < cas_rate) begin
       int r;
-      r   = ranks[pick(ranks.size()-1)];
+      r = ranks[pick(ranks.size()-1)];
       cas = to_issue(live_cas(r, 0) ? view_cas[r][0] : view_cas[r][1], r);
+      stub_slot[r][live_cas(r, 0)?0 : 1] = 1'b1;
     end else if (pick(99) < noise_rate) begin
       // hard CAS to an open bank of a hard rank
       for (int r = 0; r < NumRanks; r++) begin
@@ -648,6 +652,7 @@ module tb_soft;
       req_valid = '0;
       stub_cas  = '0;
       stub_pa   = '0;
+      stub_slot = '0;
       rmw_done  = '0;
     end else begin
       check_offers();
@@ -690,8 +695,9 @@ module tb_soft;
       if (pa_release >= 0 && int'(cycle) == pa_release) blocked_bank = -1;
       if (!use_arb && !soft_stall) stub_decide();
       else begin
-        stub_cas = '0;
-        stub_pa  = '0;
+        stub_cas  = '0;
+        stub_pa   = '0;
+        stub_slot = '0;
       end
 
       // old lines stored, one a cycle, and now and then a hard port's
