@@ -223,8 +223,9 @@ module vd_timing_state
     phase_mask_t              phase;    // one-hot
   } pa_dec_t;
 
-  // The bank and group of the registered CAS decode are read through the
-  // per-rank registers below
+  // The evaluation reads the bank and group of the registered CAS decode
+  // through the per-rank registers below; the fields stay for the
+  // invariants of formal/vd_arb_wait_inv.sv
   /* verilator lint_off UNUSEDSIGNAL */
   cas_dec_t cas_dec_d, cas_dec_q;
   /* verilator lint_on UNUSEDSIGNAL */
