@@ -127,7 +127,9 @@ waits for its READY, which rises in the next cycle, and is then handled
 normally. The APB side sees the core come out of reset at least three clk_i
 cycles and two pclk_i edges after it leaves reset, and later if the core reset
 was too short for the APB side to sample it. An APB access presented before
-then completes with PSLVERR. Accesses presented afterwards are held with
+then completes with PSLVERR. No upper limit is given for this, so after a
+core reset, and after both resets, firmware reads ID until the read
+completes without PSLVERR before it writes a register. Accesses presented afterwards are held with
 PREADY low until the handshake has recovered and are then handled normally.
 The DFI outputs take the values below while the core domain is in reset.
 reset_n and cke keep them until skip-init or the init player changes them
@@ -2635,9 +2637,9 @@ A grant is withdrawn at the end of the slot even if the PHY has not
 finished. The PHY must drop its request within the slot, and UPD_SLOT must
 be set for its longest update or PHY master request, plus X_upd + 3 for a
 PHY master request in self-refresh and LP_WAKEUP_CYCLES when LP_EN is set.
-A PHY master request that is not acknowledged leaves the rest of the slot
-without a grant, after SRX to any rank that it put into self-refresh, and
-counts as taken for the order of the next slot. Ranks in power-down stay
+A PHY master request whose PREA and SRE commands do not fit leaves the rest
+of the slot without a grant, after SRX to any rank that it put into
+self-refresh, and counts as taken for the order of the next slot. Ranks in power-down stay
 there through a slot without a PHY master request, and an opening slot ends
 the DFI low-power handshake (section 14.6).
 
