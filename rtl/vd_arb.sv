@@ -812,11 +812,14 @@ module vd_arb
   // and exits, whose CKE change the power unit's hold needs early in its
   // cycle, and the CAS slot that a soft CAS was taken from, which the pool
   // would otherwise find by comparing the decided CAS with its candidates.
-  logic [Ranks-1:0] low_enter, low_exit;
+  // The rank of a decided PRE, ACT or PREA is decoded for the soft unit,
+  // which drops its registered candidates of that rank's bank with it.
+  logic [Ranks-1:0] bank_cmd, low_enter, low_exit;
   logic [Ranks-1:0][1:0] soft_slot;
 
   always_comb begin
     for (int r = 0; r < Ranks; r++) begin
+      bank_cmd[r]     = pa_grant[r] && (pa_offer[r].cmd inside {CmdAct, CmdPre, CmdPrea});
       low_enter[r]    = maint_ack[r] && (maint_slot_q[r].req.cmd inside {CmdPde, CmdSre});
       low_exit[r]     = maint_ack[r] && (maint_slot_q[r].req.cmd inside {CmdPdx, CmdSrx});
       soft_slot[r][0] = cas_grant[r] && (cas_pick_slot[r].src == SrcSoft) && !cas_alt[r];
@@ -835,6 +838,7 @@ module vd_arb
             cas: cas_issue,
             pa: pa_issue,
             ack: NumRanks'(maint_ack),
+            bank_cmd: NumRanks'(bank_cmd),
             low_enter: NumRanks'(low_enter),
             low_exit: NumRanks'(low_exit),
             soft_slot: (2 * NumRanks)'(soft_slot)
@@ -946,6 +950,10 @@ module vd_arb
   `VD_ASSERT(a_maint_ack_once, (maint_ack & issued_o[CopyPwr].ack) == '0, clk_i, rst_ni)
   `VD_ASSERT(a_hard_cas_rank, !cas_issue.valid || cas_rank_ok, clk_i, rst_ni)
   // The decoded fields of the issue register agree with the decided commands
+  `VD_ASSERT(
+      a_bank_cmd_rank,
+      (bank_cmd == '0) || (pa_issue.cmd inside {CmdAct, CmdPre, CmdPrea} && bank_cmd == pa_grant),
+      clk_i, rst_ni)
   `VD_ASSERT(a_low_enter_cmd,
              (low_enter == '0) || (pa_issue.cmd inside {CmdPde, CmdSre} && low_enter == maint_ack),
              clk_i, rst_ni)

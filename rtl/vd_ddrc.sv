@@ -217,17 +217,18 @@ module vd_ddrc
   logic  [NumRanks-1:0]      soft_busy;
 
   vd_soft u_soft (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_core_n),
-    .cfg_i      (cfg),
-    .req_i      (dram_req),
-    .req_valid_i(soft_req_valid),
-    .req_ready_o(soft_req_ready),
-    .soft_cas_o (pool_cas),
-    .soft_pa_o  (pool_pa),
-    .issued_i   (issued[CopySoft]),
-    .rmw_done_i (rmw_done),
-    .busy_o     (soft_busy)
+    .clk_i        (clk_i),
+    .rst_ni       (rst_core_n),
+    .cfg_i        (cfg),
+    .req_i        (dram_req),
+    .req_valid_i  (soft_req_valid),
+    .req_ready_o  (soft_req_ready),
+    .soft_cas_o   (pool_cas),
+    .soft_pa_o    (pool_pa),
+    .issued_i     (issued[CopySoft]),
+    .pool_issued_i(issued[CopyPool]),
+    .rmw_done_i   (rmw_done),
+    .busy_o       (soft_busy)
   );
 
   // Soft lines waiting at a map, by rank

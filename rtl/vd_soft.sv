@@ -28,6 +28,7 @@ module vd_soft
     // The acknowledges and the CAS phase play no part here
     /* verilator lint_off UNUSEDSIGNAL */
     input issued_t   issued_i,
+    input issued_t   pool_issued_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input rmw_done_t rmw_done_i,
 
@@ -42,34 +43,49 @@ module vd_soft
   // applies it to the candidates it chooses in this cycle as if it were
   // already in its state, and the candidates chosen before it are filtered
   // on their way out.
+  // The pool reads a copy of its own, which halves the load on each bit.
+  // Each function takes only the fields its consumers read.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic cas_prev_t cas_prev_of(input issue_t cas);
+    cas_prev_t prev;
+    prev.valid = cas.valid && (cas.src == SrcSoft);
+    prev.write = (cas.cmd == CmdWr);
+    prev.rank  = cas.rank;
+    prev.bg    = cas.bg;
+    prev.port  = cas.tag.port;
+    prev.slot  = cas.tag.slot;
+    prev.rmw   = cas.tag.rmw;
+    return prev;
+  endfunction
+
+  function automatic pa_prev_t pa_prev_of(input issue_t pa);
+    pa_prev_t prev;
+    prev.valid = pa.valid && (pa.cmd inside {CmdAct, CmdPre, CmdPrea});
+    prev.act   = (pa.cmd == CmdAct);
+    prev.all   = (pa.cmd == CmdPrea);
+    prev.rank  = pa.rank;
+    prev.bg    = pa.bg;
+    prev.ba    = pa.ba;
+    prev.row   = pa.row;
+    return prev;
+  endfunction
+
+  // The filter below reads no bank group of the CAS
   cas_prev_t cas_prev;
-  pa_prev_t  pa_prev;
+  /* verilator lint_on UNUSEDSIGNAL */
+  cas_prev_t pool_cas_prev;
+  pa_prev_t pa_prev, pool_pa_prev;
 
-  assign cas_prev = '{
-          valid: issued_i.cas.valid && (issued_i.cas.src == SrcSoft),
-          write: (issued_i.cas.cmd == CmdWr),
-          rank: issued_i.cas.rank,
-          bg: issued_i.cas.bg,
-          port: issued_i.cas.tag.port,
-          slot: issued_i.cas.tag.slot,
-          rmw: issued_i.cas.tag.rmw
-      };
-
-  assign pa_prev = '{
-          valid: issued_i.pa.valid && (issued_i.pa.cmd inside {CmdAct, CmdPre, CmdPrea}),
-          act: (issued_i.pa.cmd == CmdAct),
-          all: (issued_i.pa.cmd == CmdPrea),
-          rank: issued_i.pa.rank,
-          bg: issued_i.pa.bg,
-          ba: issued_i.pa.ba,
-          row: issued_i.pa.row
-      };
+  assign cas_prev      = cas_prev_of(issued_i.cas);
+  assign pa_prev       = pa_prev_of(issued_i.pa);
+  assign pool_cas_prev = cas_prev_of(pool_issued_i.cas);
+  assign pool_pa_prev  = pa_prev_of(pool_issued_i.pa);
 
   // ACT to CAS wait in cycles. A candidate picked in cycle c is decided in
   // c + 2 at the earliest, hence the offset of four. The wait of each phase
   // comes from the settings alone, and the phase of the ACT selects one.
   rcd_t [3:0] act_wait_of;
-  rcd_t       act_wait;
+  rcd_t act_wait, pool_act_wait;
 
   always_comb begin
     for (int q = 0; q < 4; q++) begin
@@ -81,7 +97,8 @@ module vd_soft
     end
   end
 
-  assign act_wait = act_wait_of[issued_i.pa.phase];
+  assign act_wait      = act_wait_of[issued_i.pa.phase];
+  assign pool_act_wait = act_wait_of[pool_issued_i.pa.phase];
 
   // ===========================================================================
   // Scheduling settings
@@ -331,7 +348,7 @@ module vd_soft
       for (int k = 0; k < 2; k++) begin
         sent_valid[r][k] = cas_sent_q[r][k].valid;
         sent_entry[r][k] = cas_sent_q[r][k].entry;
-        cas_match[r][k]  = issued_i.soft_slot[r][k];
+        cas_match[r][k]  = pool_issued_i.soft_slot[r][k];
       end
     end
   end
@@ -373,6 +390,21 @@ module vd_soft
   end
 
   `VD_ASSERT(a_slot_has_key, cas_match == key_match, clk_i, rst_ni)
+
+  // The rank fields decoded in the issue register agree with its commands
+  logic [NumRanks-1:0] cas_rank_prev, pa_rank_prev, slot_rank;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      cas_rank_prev[r] = cas_prev.valid && (cas_prev.rank == rank_t'(r));
+      slot_rank[r]     = (issued_i.soft_slot[r] != '0);
+      pa_rank_prev[r]  = pa_prev.valid && (pa_prev.rank == rank_t'(r));
+    end
+  end
+
+  `VD_ASSERT(a_soft_slot_rank, cas_rank_prev == slot_rank, clk_i, rst_ni)
+  `VD_ASSERT(a_bank_cmd_rank, pa_rank_prev == issued_i.bank_cmd, clk_i, rst_ni)
+  `VD_ASSERT(a_pool_copy, pool_issued_i == issued_i, clk_i, rst_ni)
 `endif
 
   // ===========================================================================
@@ -401,10 +433,10 @@ module vd_soft
     .ins_open_i      (ins_open),
     .ins_hit_i       (ins_hit),
     .ins_wait_i      (ins_wait),
-    .cas_prev_i      (cas_prev),
+    .cas_prev_i      (pool_cas_prev),
     .cas_match_i     (cas_match),
-    .pa_prev_i       (pa_prev),
-    .act_wait_i      (act_wait),
+    .pa_prev_i       (pool_pa_prev),
+    .act_wait_i      (pool_act_wait),
     .rmw_done_i      (rmw_done_i),
     .sent_valid_i    (sent_valid),
     .sent_entry_i    (sent_entry),
@@ -644,7 +676,7 @@ module vd_soft
       logic                       stop;
       int unsigned                n;
 
-      rank_touched = pa_prev.valid && (pa_prev.rank == rank_t'(r));
+      rank_touched = issued_i.bank_cmd[r];
       stop         = 1'b0;
       for (int k = 0; k < CasCands; k++) begin
         cand_t c;
@@ -652,9 +684,9 @@ module vd_soft
         logic  issued;
         c = cas_cand_q[r][k];
         touched = rank_touched && (pa_prev.all || (pa_prev.bg == c.bg && pa_prev.ba == c.ba));
-        issued  = cas_prev.valid && (cas_prev.rank == rank_t'(r)) &&
-                  (cas_prev.write == (c.cmd == CmdWr)) && (cas_prev.port == c.tag.port) &&
-                  (cas_prev.slot == c.tag.slot) && (cas_prev.rmw == c.tag.rmw);
+        issued  = (issued_i.soft_slot[r] != '0) && (cas_prev.write == (c.cmd == CmdWr)) &&
+                  (cas_prev.port == c.tag.port) && (cas_prev.slot == c.tag.slot) &&
+                  (cas_prev.rmw == c.tag.rmw);
         if (c.valid && touched && (!SoftReorder || cas_aged_q[r][k])) stop = 1'b1;
         cas_keep[k]       = c;
         cas_keep[k].valid = c.valid && !touched && !issued && !stop;

@@ -203,6 +203,7 @@ package vd_pkg;
     issue_t                   cas;
     issue_t                   pa;
     logic [NumRanks-1:0]      ack;        // maintenance request of the rank taken
+    logic [NumRanks-1:0]      bank_cmd;   // PRE, ACT or PREA of the rank decided
     logic [NumRanks-1:0]      low_enter;  // that request was a PDE or SRE
     logic [NumRanks-1:0]      low_exit;   // that request was a PDX or SRX
     logic [NumRanks-1:0][1:0] soft_slot;  // soft CAS taken from the rank's CAS slot k
@@ -215,10 +216,11 @@ package vd_pkg;
     CopyDp   = 3'd2,
     CopyRef  = 3'd3,
     CopyPwr  = 3'd4,
-    CopyDfi  = 3'd5
+    CopyDfi  = 3'd5,
+    CopyPool = 3'd6
   } issue_copy_e;
 
-  localparam int unsigned NumIssueCopies = 6;
+  localparam int unsigned NumIssueCopies = 7;
 
   // Maintenance command request for one rank
   typedef struct packed {

@@ -117,6 +117,12 @@ module tb_pwr;
           cas: dec_cas,
           pa: dec_pa,
           ack: dec_ack,
+          bank_cmd:
+          (
+          dec_pa.valid && dec_pa.cmd inside {CmdAct, CmdPre, CmdPrea}
+          ) ?
+          NumRanks'(1) << dec_pa.rank
+          : '0,
           low_enter: (dec_pa.cmd inside {CmdPde, CmdSre}) ? dec_ack : '0,
           low_exit: (dec_pa.cmd inside {CmdPdx, CmdSrx}) ? dec_ack : '0,
           soft_slot: '0

@@ -110,22 +110,24 @@ module tb_soft;
   issued_t          [NumIssueCopies-1:0]      arb_issued;
   issued_t                                    stub_issued;
   issued_t                                    issued;
+  issued_t                                    pool_issued;
   rmw_done_t                                  rmw_done;
   logic             [      NumRanks-1:0]      busy;
   logic                                       use_arb;
 
   vd_soft u_dut (
-    .clk_i      (clk),
-    .rst_ni     (rst_n),
-    .cfg_i      (cfg),
-    .req_i      (req),
-    .req_valid_i(req_valid),
-    .req_ready_o(req_ready),
-    .soft_cas_o (soft_cas),
-    .soft_pa_o  (soft_pa),
-    .issued_i   (issued),
-    .rmw_done_i (rmw_done),
-    .busy_o     (busy)
+    .clk_i        (clk),
+    .rst_ni       (rst_n),
+    .cfg_i        (cfg),
+    .req_i        (req),
+    .req_valid_i  (req_valid),
+    .req_ready_o  (req_ready),
+    .soft_cas_o   (soft_cas),
+    .soft_pa_o    (soft_pa),
+    .issued_i     (issued),
+    .pool_issued_i(pool_issued),
+    .rmw_done_i   (rmw_done),
+    .busy_o       (busy)
   );
 
   // The arbiter of the design, for the stream measurement. CKE is raised on
@@ -187,7 +189,8 @@ module tb_soft;
     .issued_o   (stub_issued)
   );
 
-  assign issued = use_arb ? arb_issued[CopySoft] : stub_issued;
+  assign issued      = use_arb ? arb_issued[CopySoft] : stub_issued;
+  assign pool_issued = use_arb ? arb_issued[CopyPool] : stub_issued;
 
   // ===========================================================================
   // Bookkeeping
