@@ -112,6 +112,7 @@ module pwr_checker
   longint                 sys_since    [NumRanks];
   longint                 work_since   [NumRanks];
   longint                 exit_since   [NumRanks];
+  longint                 pdx_since    [NumRanks];
   bit                     exit_lp      [NumRanks];
   bit                     req_dfi_q;
   logic   [          3:0] wakeup_q;
@@ -187,6 +188,7 @@ module pwr_checker
         rfc_free[r]      = Never;
         held_since[r]    = -1;
         pdx_shown_q[r]   = 1'b0;
+        pdx_since[r]     = -1;
         pending_q[r]     = 1'b0;
         pending_qq[r]    = 1'b0;
         pending_qqq[r]   = 1'b0;
@@ -493,6 +495,9 @@ module pwr_checker
           rule(maint_i[r].valid && maint_i[r].cmd == CmdPdx, r,
                "no PDX shown for work as the wait after a REF ended");
         end
+        if (maint_i[r].valid && maint_i[r].cmd == CmdPdx && !pdx_shown_q[r]) begin
+          pdx_since[r] = cycle_i;
+        end
         pdx_shown_q[r] = maint_i[r].valid && maint_i[r].cmd == CmdPdx;
         pending_qqq[r] = pending_qq[r];
         pending_qq[r]  = pending_q[r];
@@ -511,16 +516,28 @@ module pwr_checker
         end
 
         // Exit time from the unit's own power-down once work is pending,
-        // counted from the end of the wait after a REF. A PDX that the wait
-        // held back, without a low-power exit, ends tXP by the end of tRFC.
+        // counted from the end of the wait after a REF. The wait holds work
+        // that reached the rank down, or with its PDE decided, three cycles
+        // before the wait ends, which the unit sees in two, and shows its PDX
+        // as the wait ends. Level 2 decides the PDX at most three cycles after
+        // that, so without a low-power exit it is at most 4 N_rfc + 21 nCK
+        // after the REF and ends tXP at least 3 nCK before tRFC. Work of the
+        // last two cycles of the wait is not held, and the arbiter model may
+        // wait longer than level 2.
         if (exit_since[r] >= 0 && exit_now[r]) begin
           int took, bound;
           if (exit_since[r] < free_at(r)) begin
             rfc_exit_count_o++;
-            if (!exit_lp[r]) begin
-              rule(last_pdx[r] + longint'(t.xp) <= last_ref[r] + longint'(t.rfc), r, $sformatf(
-                   "deferred PDX ends tXP %0d nCK after tRFC",
-                   last_pdx[r] + longint'(t.xp) - last_ref[r] - longint'(t.rfc)
+            if (exit_since[r] + 3 <= free_at(
+                    r
+                ) && !exit_lp[r] && !early_work[r] && cycle_i <= pdx_since[r] + 4) begin
+              rule(last_pdx[r] <= last_ref[r] + 4 * rfc_wait() + 21, r, $sformatf(
+                   "deferred PDX %0d nCK after the REF, more than 4 N_rfc + 21",
+                   last_pdx[r] - last_ref[r]
+                   ));
+              rule(last_pdx[r] + longint'(t.xp) + 3 <= last_ref[r] + longint'(t.rfc), r, $sformatf(
+                   "deferred PDX ends tXP %0d nCK before tRFC, fewer than 3",
+                   last_ref[r] + longint'(t.rfc) - last_pdx[r] - longint'(t.xp)
                    ));
             end
           end

@@ -684,9 +684,16 @@ module tb_ref;
       for (int k = 0; k < 8; k++) begin
         cfg_t next;
         int   waited;
+        bit   fits;
         next            = cfg;
         next.timing.rfc = 8'(base_rfc + ((k % 2 == 0) ? 16 : 0));
-        if (slot_cycles(next, 0) >= window_cycles(next)) continue;
+        // The slot must fit the window for every rank, with the wake of
+        // the ranks that may be in power-down
+        fits            = 1'b1;
+        for (int r = 0; r < NumRanks; r++) begin
+          if (slot_cycles(next, r) >= window_cycles(next)) fits = 1'b0;
+        end
+        if (!fits) continue;
         waited = 0;
         @(negedge clk);
         while (!(idle && u_dut.pos_q + SettleLead + 1 == u_dut.window_q) && waited < 2 * frame) begin
