@@ -145,6 +145,41 @@ module vd_arb_wait_inv
   `VD_INV(p_inv_limits, since_q < 1 || limits_held)
   `VD_INV(p_inv_loads, since_q < 2 || loads_held)
 
+  // Copies of the tRAS bound. vd_timing keeps one per rank, and each loads
+  // the capped sum of the bound that ras_bound_o loads in the same cycle, so
+  // from the first cycle on every copy holds that sum of ras_bound_o. The
+  // copies also equal each other in the reset cycle, when all are zero. With
+  // the harness's timing set the sum reaches the cap in every phase, so only
+  // a copy that falls below the cap can fail this.
+  function automatic logic [CntWidth:0] within_of(input limit_t bound);
+    logic [LimitWidth:0] top;
+    top = {1'b0, bound} + (LimitWidth + 1)'(NumPhases);
+    return (top > (LimitWidth + 1)'(1 << CntWidth)) ? (CntWidth + 1)'(1 << CntWidth) :
+        (CntWidth + 1)'(top);
+  endfunction
+
+  logic ras_copies_same, ras_copies_held;
+
+  always_comb begin
+    ras_copies_same = 1'b1;
+    ras_copies_held = 1'b1;
+    for (int c = 0; c < Ranks; c++) begin
+      for (int q = 0; q < NumPhases; q++) begin
+        if (u_arb.u_timing.u_limit.ras_within_o[c][q] !=
+            u_arb.u_timing.u_limit.ras_within_o[0][q]) begin
+          ras_copies_same = 1'b0;
+        end
+        if (u_arb.u_timing.u_limit.ras_within_o[c][q] != within_of(
+                u_arb.u_timing.u_limit.ras_bound_o[q]
+            )) begin
+          ras_copies_held = 1'b0;
+        end
+      end
+    end
+  end
+
+  `VD_INV(p_inv_ras_within, ras_copies_same && (since_q < 1 || ras_copies_held))
+
   // Rank of each hard requestor, decoded from the configuration
   logic rank_sel_held;
 
@@ -385,6 +420,76 @@ module vd_arb_wait_inv
 
   `VD_INV(p_inv_prev, prev_match)
   `VD_INV(p_inv_dec, dec_match)
+
+  // The CAS decode by rank and bank and by rank and group, which the
+  // evaluation reads in place of the bank and group fields of cas_dec_q: a
+  // bit is set when cas_dec_q holds a read or write of that rank to that
+  // bank or group.
+  logic dec_rank_match;
+
+  always_comb begin
+    dec_rank_match = 1'b1;
+    for (int r = 0; r < Ranks; r++) begin
+      for (int b = 0; b < NumBanks; b++) begin
+        if (u_arb.u_timing.u_state.rd_bank_q[r][b] !=
+            (u_arb.u_timing.u_state.cas_dec_q.rd[r] && u_arb.u_timing.u_state.cas_dec_q.bank[b])) begin
+          dec_rank_match = 1'b0;
+        end
+        if (u_arb.u_timing.u_state.wr_bank_q[r][b] !=
+            (u_arb.u_timing.u_state.cas_dec_q.wr[r] && u_arb.u_timing.u_state.cas_dec_q.bank[b])) begin
+          dec_rank_match = 1'b0;
+        end
+      end
+      for (int g = 0; g < NumBankGroups; g++) begin
+        if (u_arb.u_timing.u_state.rd_group_q[r][g] !=
+            (u_arb.u_timing.u_state.cas_dec_q.rd[r] && u_arb.u_timing.u_state.cas_dec_q.group[g])) begin
+          dec_rank_match = 1'b0;
+        end
+        if (u_arb.u_timing.u_state.wr_group_q[r][g] !=
+            (u_arb.u_timing.u_state.cas_dec_q.wr[r] && u_arb.u_timing.u_state.cas_dec_q.group[g])) begin
+          dec_rank_match = 1'b0;
+        end
+      end
+    end
+  end
+
+  `VD_INV(p_inv_dec_rank, dec_rank_match)
+
+  // Decoded fields of every copy of the issue register: the power-down and
+  // self-refresh entries and exits of the maintenance command that the
+  // previous decision took, the rank of its PRE, ACT or PREA, and the CAS
+  // slot of its soft CAS
+  logic issued_match;
+
+  always_comb begin
+    logic maint_here, soft_here;
+    issued_match = 1'b1;
+    for (int c = 0; c < NumIssueCopies; c++) begin
+      for (int r = 0; r < Ranks; r++) begin
+        maint_here = u_arb.prev_sel_q.pa_here[r] && u_arb.prev_pa_q.src == SrcMaint;
+        soft_here  = u_arb.prev_sel_q.cas_here[r] && u_arb.prev_cas_q.src == SrcSoft;
+        if (u_arb.issued_o[c].low_enter[r] !=
+            (maint_here && u_arb.prev_pa_q.cmd inside {CmdPde, CmdSre})) begin
+          issued_match = 1'b0;
+        end
+        if (u_arb.issued_o[c].low_exit[r] !=
+            (maint_here && u_arb.prev_pa_q.cmd inside {CmdPdx, CmdSrx})) begin
+          issued_match = 1'b0;
+        end
+        if (u_arb.issued_o[c].bank_cmd[r] !=
+            (u_arb.prev_sel_q.pa_here[r] && u_arb.prev_pa_q.cmd inside {CmdAct, CmdPre, CmdPrea})) begin
+          issued_match = 1'b0;
+        end
+        for (int k = 0; k < 2; k++) begin
+          if (u_arb.issued_o[c].soft_slot[r][k] != (soft_here && u_arb.prev_alt_q[r] == k[0])) begin
+            issued_match = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  `VD_INV(p_inv_issued, issued_match)
 
   // ===========================================================================
   // Data bus counters
