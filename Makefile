@@ -61,7 +61,7 @@ help:
 # -----------------------------------------------------------------------------
 # Lint: Verilator and slang on each shipped build
 # -----------------------------------------------------------------------------
-# Every RTL, bench and proof source, formatted with the team's flag set
+# Every RTL, bench and proof source, formatted with the project's flag set
 FORMAT_FILES = $(shell git ls-files 'rtl/*.sv' 'rtl/*.svh' 'dv/*.sv' 'dv/*.svh' 'formal/*.sv' \
                  'syn/*.sv')
 
@@ -168,7 +168,7 @@ formal-reach:
 	OUT=$(OUT) bash formal/run.sh reach
 
 # -----------------------------------------------------------------------------
-# Source formatting with the team's flag set
+# Source formatting with the project's flag set
 # -----------------------------------------------------------------------------
 format:
 	verible-verilog-format --flagfile=rtl/lint/vd_format.flags --failsafe_success=false \

@@ -637,10 +637,10 @@ below with the tests that cover them.
      - stage_b2b_cas, unit_arb, target4_stream (83.1 percent),
        target2_inphase and target2_random (0.667)
 
-The RTL of the stage was then read by a reviewer who had no part in it,
-working the same cases cycle by cycle through vd_arb, vd_hcmd, vd_soft, the
-maintenance units, vd_dp, the scrubber and vd_dfi, and running the hazard
-tests on the merged design. No path to a CAS on a closed bank, no command
+The RTL of the stage then had an independent review, which worked the same
+cases cycle by cycle through vd_arb, vd_hcmd, vd_soft, the maintenance
+units, vd_dp, the scrubber and vd_dfi, and ran the hazard tests on the
+merged design. No path to a CAS on a closed bank, no command
 issued twice, no acknowledged or lost maintenance request and no stale
 scrubber candidate was found, and the write line still meets WrLineDelay 4.
 The two findings are below.
@@ -687,7 +687,7 @@ A change of the soft pool's intake order for target 3 under 1 KiB bursts
 (lines that continue the last line's direction and spread over bank groups
 taken first in both builds, a hold on lines that need another row of a
 waiting bank, and the rank's first offered CAS as the bank-group reference
-of the pool order) was read by a reviewer who had no part in it. The
+of the pool order) had an independent review. The
 findings below led to the change being taken back, so none of them is in
 this version. The test of the burst pattern on a spread map,
 target3_burst_bg, stays in the suite and fails (known issues).
@@ -745,8 +745,8 @@ target3_burst_bg, stays in the suite and fails (known issues).
 10 Soft intake order for bursts, second attempt
 ===============================================
 
-A second change for target 3 under 1 KiB bursts was read by a reviewer who
-had no part in it. It had three parts: an intake order in both builds (due
+A second change for target 3 under 1 KiB bursts had an independent review.
+It had three parts: an intake order in both builds (due
 lines, then lines that keep the direction and change bank group, then any
 change of bank group in the full build, then lines that keep the direction,
 then the rest, among the ports at the highest AxQOS, with a line held while
@@ -822,7 +822,7 @@ the soft bench.
      - Fixed in this version, as in section 9.
      - unit_soft (ports4 lines)
 
-The reviewer found the BUILD=min look-ahead sound: the third line is kept
+The review found the BUILD=min look-ahead sound: the third line is kept
 out of the banks of the head and the second line, the two candidates are in
 different banks, and removing either bank compare fails an assertion of
 ``unit_soft`` in BUILD=min. The write line placement writes a placed line
@@ -832,7 +832,7 @@ takes it from the line register, and never writes the buffer during a fetch.
 11 REF after a self-refresh exit and the init wake order
 ========================================================
 
-Two changes were read by a reviewer who had no part in them. In the first,
+Two changes had an independent review. In the first,
 vd_ref keeps a flag per rank that an SRX on the DFI sets and a REF on the
 DFI clears. A soft rank with the flag set wants a refresh slot even while
 busy, once tXSDLL has passed and while its credit is above -8, and goes
@@ -938,10 +938,10 @@ cycle in which the update sequencer starts its slot.
 ============================
 
 The register handshake between the APB and core domains was redesigned so
-that no reset acts on a flop of the other domain, and it was read by a
-reviewer who had no part in it. After either reset the APB side holds link
+that no reset acts on a flop of the other domain, and it had an
+independent review. After either reset the APB side holds link
 low until the core's copy of it returns low through link_seen, and after a
-core reset the core keeps alive low until it has seen link low. The reviewer
+core reset the core keeps alive low until it has seen link low. The review
 worked resets of each domain through every state of vd_csr_apb and of the
 core's access, at APB clock periods from 0.5 to 16 ns against the 2.5 ns core
 clock. A copy of the ``unit_csr`` bench was also run, in which the two resets
@@ -1034,7 +1034,7 @@ findings and the cases that hold are listed in the table below.
        words as the RTL loads them. Sign-off reports the worst crossing path
        per direction and corner and fails when a path is not under the bound
        or no word register is found.
-     - make pnr (84 word paths, +2,056.6 ps at WC)
+     - make pnr (crossing report)
    * - 5
      - APB reset alone, in each of ApbLink, ApbIdle, ApbWait and ApbRelease
        and each core state, with pulses from 0.05 ns. link stays low until

@@ -2223,6 +2223,8 @@ Targets 1 to 3 bind both builds. Target 4 binds the full build only, because
 BUILD=min drops the soft reordering scheduler and serves the soft rank in
 arrival order (section 16.4). The streams of target 4 reach 0.26 to 0.37 of
 peak in BUILD=min (``make test TEST=target4_stream BUILD=min``, seeds 1 to 4).
+The test fails its 70 percent check there, so no CI list holds it in
+BUILD=min.
 
 Under bursts the device timing bounds the residency of target 3. In
 ``target3_burst`` each soft port posts one 1 KiB INCR burst every 352
@@ -2283,16 +2285,12 @@ residency of 85.6 to 84.0 percent, which leaves between 8 nCK and -14 nCK of
 margin per period. The test measures 79.1 percent in the full build and
 72.4 percent in BUILD=min (``make test TEST=target3_burst_bg SEED=1``), an
 awake time of about 294 and 389 nCK per period, 69 to 186 nCK over the
-budget. A trace of the rank's commands over the 84 periods of the test
-shows where the time goes. PDE follows the last CAS by exactly tRDPDEN or
-tWRPDEN, and PDX to the first CAS takes about 33 nCK, as the budget gives.
-The span from the first to the last CAS takes about 217 nCK in the full
-build and 321 nCK in BUILD=min before the write line placement and the
-BUILD=min look-ahead of this version, against 124 to 128. The pool takes
-the two ports' lines in turn, so two bursts that start in one bank group
-pair their CAS commands at tCCD_L, the write drain holds a write burst
-behind a read burst of the other port, and BUILD=min serves each rank in
-arrival order.
+budget. PDE follows the last CAS by exactly tRDPDEN or tWRPDEN, and the
+soft order stretches the span from the first to the last CAS beyond the
+124 to 128 nCK of the budget. The pool takes the two ports' lines in turn,
+so two bursts that start in one bank group pair their CAS commands at
+tCCD_L, the write drain holds a write burst behind a read burst of the
+other port, and BUILD=min serves each rank in arrival order.
 
 13.1 Data register loads
 ------------------------

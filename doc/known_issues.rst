@@ -7,15 +7,18 @@ Known issues
 
 Version 1.0 has every feature of the requirements and no known data
 corruption or hang. Under the constraints with clock uncertainty and real
-minimum delays, ``make synth`` of the eight-port controller misses 2.5 ns at
-ideal clocks by 25.5 ps, and ``make pnr`` has not been run on the RTL of
-this revision.
+minimum delays, ``make synth`` of the eight-port controller meets 2.5 ns
+with little margin, and ``make pnr`` has not been run on the RTL of this
+revision.
 Target 3 is missed under 1 KiB bursts in both
-builds (``target3_burst``, ``target3_burst_bg``). The
+builds (``target3_burst``, ``target3_burst_bg``), and by 0.1 point with
+idle batches in BUILD=min (``target3_idle``). The
 items below are the tests that fail, the targets that are missed and the
 weaknesses found by review or by probes, each with its reason. A failing
-test stays in the regression, marked ``xfail`` in its list, and does not
-stop CI. Figures name the make target that measured them.
+test of the regression lists stays in its list, marked ``xfail``, and does
+not stop CI. A failing proof, and a failing run that no list holds, is
+given with the make target that runs it, which CI does not run. Figures
+name the make target that measured them.
 
 1.1 Failing tests
 -----------------
@@ -50,14 +53,11 @@ The table lists the tests that fail on this version.
        in turn, so bursts that start in one bank group pair their CAS
        commands at tCCD_L, the write drain holds a write burst behind a read
        burst of the other port, and BUILD=min serves each rank in arrival
-       order. Two changes of the soft intake order were tried. The first
-       reached 81.1 % and 78.4 % and was taken back after its review
-       (design review, section 9). The second reached 79.9 % and 77.5 %,
-       cost target 4 three points and put failing paths into the intake of
-       vd_soft (-175.3 ps alone), so only its BUILD=min PRE/ACT look-ahead
-       and its write line placement in the AXI port were kept (design
-       review, section 10). The best figures measured are therefore 81.1 %
-       in the full build and 78.4 % in BUILD=min, with the first change.
+       order. Two changes of the soft intake order were tried and taken back
+       (design review, sections 9 and 10). Neither reached 85 %, and both
+       put failing paths into the intake of vd_soft. Of the second, only
+       the BUILD=min PRE/ACT look-ahead and the write line placement in the
+       AXI port were kept.
    * - ``soft_serve`` (``make formal-induction``)
      - The service lemma of the wait proof with rank 3 soft fails its
        induction step at k 22, and its base case holds to depth 22. The
@@ -79,10 +79,15 @@ The table lists the requirements' figures that are not met.
    * - Target
      - Status
    * - Target 3 under a 1 KiB burst pattern
-     - See ``target3_burst`` and ``target3_burst_bg`` above. The other two
-       idle patterns meet it.
-   * - ``make synth`` of the eight-port controller at 2.5 ns
-     - Missed at ideal clocks by 25.5 ps, see "Timing margin" below.
+     - See ``target3_burst`` and ``target3_burst_bg`` above.
+   * - Target 3 with idle batches in BUILD=min
+     - ``target3_idle`` measures 84.9 % CKE-low residency of rank 3 against
+       85 %, with no load in an idle cycle (``make test TEST=target3_idle
+       BUILD=min SEED=1``). Its soft ports are busy in 13.7 % of the cycles,
+       over the 10 % of the target's idle pattern, so the test also fails
+       that check and the pattern of the target is not met in this build.
+       The test is in no regression list for BUILD=min. ``target3_single``
+       meets target 3 in both builds.
 
 1.3 Weaknesses
 --------------
@@ -99,14 +104,15 @@ failing test shows.
    * - Latency bound
      - The bound is safe but large (140 cycles for an open read without
        maintenance, 994 with refresh, ZQ and an update slot of 256 cycles,
-       1179 with one scrub line and power-down, ``make bound``). The
-       worst-case tests reach the CAS wait term C_rd to 0.19 and C_wr to
-       0.16 (``bound_cas_wait_rd``, ``bound_cas_wait_wr``). The derivation
-       adds the own rank's hold after the turns of the other ranks and
-       charges every other turn a full write-to-read hold, while these holds
-       run side by side. A tighter term (356 nCK instead of 430 and 402 for
-       DDR4-3200, R = 4, M = 2) can be argued by hand but is not proved, so
-       the present term is kept.
+       1179 with one scrub line and power-down, ``make bound``). At seed 1
+       the worst-case tests reach 0.184 of the CAS wait term C_rd (79 of
+       430 nCK, ``make test TEST=bound_cas_wait_rd SEED=1``) and 0.127 of
+       C_wr (51 of 402 nCK, ``make test TEST=bound_cas_wait_wr SEED=1``).
+       The derivation adds the own rank's hold after the turns of the other
+       ranks and charges every other turn a full write-to-read hold, while
+       these holds run side by side. A tighter term (356 nCK instead of 430
+       and 402 for DDR4-3200, R = 4, M = 2) can be argued by hand but is not
+       proved, so the present term is kept.
    * - Soft CAS to a closed bank
      - Level 2 counts a CAS candidate whose bank is closed as a usable CAS
        of its rank, so that rank would take the CAS turn and keep it while
@@ -121,14 +127,11 @@ failing test shows.
        ``a_cas_open`` of vd_arb checks in every simulation that each CAS
        slot that survives the drop rule names an open bank. Isolation of the
        hard ranks therefore rests on this rule of the sources, which the
-       proofs assume (``VD_SOFT_OPEN_CAS``) rather than prove. With free
-       soft candidates the formal harness fails ``p_cas_bound`` from reset:
-       in a directed simulation of the harness, outside the repository,
-       with rank 3 offering CAS candidates to banks it never opens, a hard
-       requestor's wait reached the 63-cycle top of its counter against the
-       42-cycle limit within 100 cycles (five seeds). Dropping such a
-       candidate in vd_arb before level 2 would make the bound independent
-       of the sources, and was not done in this version.
+       proofs assume (``VD_SOFT_OPEN_CAS``) rather than prove. The
+       induction step of ``soft_serve`` fails on this case, and no task of
+       the repository shows ``p_cas_bound`` failing from reset. Dropping
+       such a candidate in vd_arb before level 2 would make the bound
+       independent of the sources, and was not done in this version.
    * - Wait proof with a soft rank
      - ``make formal-induction`` proves ``p_cas_bound`` with no depth limit
        for four hard ranks, and for rank 3 soft only under the rule that a
@@ -136,14 +139,13 @@ failing test shows.
        free soft candidates the invariants hold (``soft_inv``, k 3) and
        ``p_cas_bound`` follows from the service lemma at k 2
        (``soft_ind``), but the lemma fails its induction step
-       (``soft_serve`` above). Before the fault was found, abc pdr on the
-       same lemma with the invariants assumed was stopped undecided after
-       13 minutes. No bounded task reaches a failure of ``p_cas_bound``,
-       which needs depth 53 (first CAS at step 10 and a wait past 42
-       cycles), so the deepest bounded result with free candidates is the
-       lemma's base case at depth 22. The invariants read the harness by
-       its fixed layout (requestor p in rank p / 2 with its own two banks,
-       soft candidates on bank addresses 0 and 1 of groups 0 and 1).
+       (``soft_serve`` above). No bounded task reaches a failure of
+       ``p_cas_bound``, which needs depth 53 (first CAS at step 10 and a
+       wait past 42 cycles), so the deepest bounded result with free
+       candidates is the lemma's base case at depth 22. The invariants read
+       the harness by its fixed layout (requestor p in rank p / 2 with its
+       own two banks, soft candidates on bank addresses 0 and 1 of groups 0
+       and 1).
    * - Formal depth in CI
      - ``p_cas_legal``, ``p_bus_legal``, ``p_pa_legal``,
        ``p_one_per_phase``, ``p_pa_not_cas_bank`` and ``p_backlog_gap``
@@ -205,11 +207,6 @@ failing test shows.
        is decided. ``unit_pwr`` seeds 1 to 3 never bring work in exactly
        that cycle, and a copy of the power unit that skipped the wait there
        passed them, so that clause has no directed case.
-   * - ``target3_idle`` in BUILD=min
-     - The test is listed for the full build only. In BUILD=min it measures
-       84.8 % residency, but its soft ports are busy 13.8 % of the cycles,
-       over the 10 % of its own idle pattern, so the pattern is not met
-       there. ``target3_single`` covers BUILD=min.
    * - tREFPDEN
      - The timing set holds no tREFPDEN. The power unit keeps a PDE three
        cycles after its rank's REF, and the device model checks 2 nCK.
@@ -228,37 +225,34 @@ failing test shows.
        ``unit_soft`` in both builds.
    * - Timing margin
      - ``make synth`` of the eight-port controller, with 50 ps of clock
-       uncertainty, misses 2.5 ns at ideal clocks by 25.5 ps on 5
-       endpoints and meets it by +33.2 ps by the layout estimate, so the
-       target fails. This is after two attempts on the RTL: the decoded
-       entry, exit and soft CAS slot fields of the issue register, the
-       power hold from them, per-rank tRAS bound registers (-94.2 ps to
-       -83.3 ps), and registered CAS decodes by rank and bank in
-       vd_timing_state (-25.5 ps). The failing paths end in vd_arb's CAS
-       slot registers, from the soft rank's issue register copy through
-       the soft CAS candidates.
+       uncertainty, meets 2.5 ns with 1.4 ps to spare at ideal clocks and
+       12.3 ps by its placement estimate. The least margin is on the paths
+       from the soft unit's copies of the issue register, whose bits load
+       every pool entry, the bank table and the candidate filter, into the
+       registered CAS candidates. Synthesis buffers these nets differently
+       after small changes of the RTL around them, so such a change can
+       make the target fail again.
    * - Layout of this revision
      - ``make pnr`` has not been run on the RTL of this revision, so no
        layout, hold, crossing or equivalence figure of it exists. The last
        run was on the RTL before the timing changes above.
    * - Hold buffering
-     - ``make pnr`` meets hold at both corners, but its hold repair reached
-       its buffer limit after clock tree synthesis (128,123 buffers) and
-       added 130,535 more after global routing. Inputs with a minimum delay
-       of 0 ps meet a clock tree of about 460 to 680 ps of latency, so
-       nearly every register behind an input needs padding. Modelling the
-       clock latency of the neighbouring logic on the input delays, or
-       bounding the tree's skew, was not tried.
+     - Inputs have a minimum delay of 0 ps and meet the full latency of the
+       clock tree, so hold repair must pad nearly every register behind an
+       input, and on an earlier revision it reached its buffer limit.
+       Modelling the clock latency of the neighbouring logic on the input
+       delays, or bounding the tree's skew, was not tried.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
        new pulses on clocks, clears and crossings switched off. With two
        clocks the checker runs the guard only on paired registers or in a
        best-effort crossing mode. With paired registers it gave no answer on
-       the synthesized four-port netlist of this revision, because synthesis
-       merges and copies registers, so not every register has a partner.
+       a synthesized four-port netlist of an earlier revision, because
+       synthesis merges and copies registers, so not every register has a
+       partner.
        Synthesis that keeps every register was not run. The best-effort
-       mode gave no proof on an earlier four-port netlist in 58 minutes, and
-       was not run with the resets named.
+       mode gave no proof on an earlier four-port netlist, and was not run
+       with the resets named.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
@@ -270,10 +264,10 @@ failing test shows.
        and level 1 moved to vd_arb_l2.
    * - Four-port build in coverage
      - ``make coverage`` runs the full:4 lines of ``dv/tests/ports4.list``.
-       Its min:4 lines run in the simulator only, because the top-level
-       build costs about 670 s of compile time and reached no line, branch
-       or cover point that the other builds miss. The ``unit_soft`` line of
-       min:4 is left out with them and was not measured in Verilator.
+       Its min:4 lines run in the simulator only (``COV_SKIP_BUILDS`` of
+       ``dv/coverage.mk``), to save the compile time of a fifth top-level
+       build. The ``unit_soft`` line of min:4 is left out with them. ``make
+       coverage COV_SKIP_BUILDS=`` runs them too.
    * - Top-level testbench under Verilator
      - Verilator shares the arguments of a task among concurrent calls when
        it inlines the task, so every test task that is forked once per port

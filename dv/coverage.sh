@@ -134,7 +134,9 @@ build_bench() {
   # (no_inline_task and coverage.vlt), so that no process becomes one huge
   # C++ function. Those tasks use module state, which Verilator flags as
   # IMPURE although it simulates them correctly. Functions are split into
-  # pieces of a few thousand statements for the same reason.
+  # pieces of a few thousand statements for the same reason. Lint and
+  # style warnings are off because make lint checks them and this build
+  # only measures.
   local cov=()
   ((coverage)) && cov=(--coverage-line --coverage-user)
   if ! { time verilator --cc --exe --main --timing --assert $VL_OPT "${cov[@]}" \
