@@ -1075,3 +1075,167 @@ findings and the cases that hold are listed in the table below.
        flops, whose low glitch between ApbIdle and ApbWait would clear ready
        and end the access with PSLVERR.
      - none
+
+13 Decoded fields of the issue register
+=======================================
+
+Each copy of the arbiter's issue register also carries the decision decoded
+by rank: low_enter and low_exit (the acknowledged maintenance request was a
+PDE or SRE, or a PDX or SRX) and soft_slot (the CAS slot a soft CAS was
+taken from). vd_pwr_rank forms its hold from low_enter and low_exit. The soft
+pool takes its CAS match from soft_slot, and the old key compare remains
+only as the assertion a_slot_has_key. vd_timing_limit keeps one tRAS bound
+register per rank. vd_timing_state registers the CAS decode by rank and bank
+and by rank and group. The change must give the same behaviour, cycle for
+cycle. The cases below were worked through the RTL cycle by cycle. The
+decisions, acknowledges, holds, maintenance requests, soft candidates and
+timing views of 45 top-level runs (full and min builds, eight and four
+ports) were traced every cycle and compared with the same runs of the RTL
+before the change. Every trace matched. No case fails. The table gives each
+case, the reason it holds and the test or check that exercises it.
+
+.. list-table:: Issue register decode review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - The line in CAS slot 0 of a soft rank was decided in cycle c - 1, so
+       slot 0 is still valid in c but is dropped. cas_alt is set and the CAS
+       of slot 1 is decided in c.
+     - none
+     - Holds. soft_slot[r][1] is set from the same cas_alt that selects the
+       payload, so the CAS and the slot bit name one candidate. In c + 1 the
+       pool's sent register holds the entry that vd_soft sent as candidate 1
+       in c - 1, and the arbiter loaded it into slot 1 on the same edge. The
+       old key compare also found only slot 1. Slot 0 carries the key of the
+       line decided in c - 1, and no two entries share port, slot and
+       direction.
+     - soft_back_to_back (129 CAS from slot 1, each with slot 0 valid),
+       stage_b2b_cas full and min, soft_random, a_slot_has_key,
+       a_issued_line
+   * - 2
+     - A rank in its scrub phase offers the scrubber's candidate at index 0,
+       while vd_soft still records its own candidates of that rank as sent.
+       A scrub CAS is decided from that slot.
+     - none
+     - Holds. The slot is loaded with src SrcScrub, and soft_slot is set only
+       for a SrcSoft slot. The pool therefore frees no entry. The old
+       compare gave the same result, because it required the issued CAS to
+       be SrcSoft. A soft CAS of another rank in the same cycle names only
+       its own rank's slot.
+     - unit_arb (scrub mode of rank 3 with candidates in both slots,
+       a_soft_slot_cas, a_soft_slot_onehot), scrub_ce, soft_scrub_busy. In
+       these top-level runs no scrub CAS meets a sent soft candidate of its
+       rank.
+   * - 3
+     - Hard rank and soft rank. A hard CAS is decided from either slot of a
+       hard rank, and a commit changes a rank's role while vd_soft still
+       holds candidates sent under the old role.
+     - none
+     - Holds. Slots of a hard rank carry src SrcHard, so soft_slot stays
+       clear. vd_soft sends no candidate for a hard rank. A slot loaded
+       after the commit takes its source from the new role, and a candidate
+       left in the sent register is never named.
+     - hard_random (6919 hard CAS, no slot named), soft_random_h2s2,
+       unit_arb (rank 3 hard or soft by phase), a_soft_slot_cas,
+       a_soft_rank_only. No test changes a role while candidates are in
+       flight, and commit_traffic commits the same roles.
+   * - 4
+     - A PDE or SRE is acknowledged while a refresh slot or the update slot
+       holds the rank. The update slot's own SRE arrives through the refresh
+       unit's request.
+     - none
+     - Holds. low_enter is decoded from the maintenance slot field that
+       pa_issue.cmd carries for the acknowledged rank. enter_i is therefore
+       maint_ack_i with ack_cmd_i a PDE or SRE, whichever unit asked for it.
+       The hold is still own_hold or ref_hold_i or sys_hold_i.
+     - pd_slot (4 entries inside a refresh hold), update_slot (SRE of the
+       update slot), sr_ref_race (30 SRE in update slots),
+       a_low_enter_cmd, a_low_hold_is_low
+   * - 5
+     - The hold in the cycle of an acknowledge. A PDE arrives in the cycle
+       that work wakes the rank, a PDX or SRX is acknowledged, and an SRE is
+       acknowledged with the target already up.
+     - none
+     - Holds. The old hold was low_now or (power_d up and target_q not up),
+       which equals low_now or target_q not up. low_hold is enter_i, or
+       power_q not up without exit_i, which is power_d not up in every
+       case: up after a PDX or SRX, down after a PDE or SRE, power_q
+       otherwise. When exit_i is removed from low_hold, a_low_hold_is_low
+       fails in unit_pwr at seed 1.
+     - pd_exit_cas full and min (39 PDE and 43 PDX in full), self_refresh,
+       scrub_sr_entry (226 PDE, 7 SRE, 229 PDX, 7 SRX), unit_pwr (seeds 1
+       and 7, and 1 in BUILD=min), a_low_hold_is_low
+   * - 6
+     - A PREA, REF, ZQCS or MRS is acknowledged, and a request is dropped
+       without a command while the rank is in its own self-refresh.
+     - none
+     - Holds. low_enter and low_exit stay clear, and power_d keeps power_q.
+       A dropped request never reaches the issue register, so neither the
+       old nor the new hold sees it.
+     - self_refresh, soft_self_refresh, unit_pwr (66 dropped requests at
+       seed 1)
+   * - 7
+     - The first cycle after reset, and the first init PDX.
+     - none
+     - Holds. The issue register resets to zero and power_q resets to
+       PowerDown, so low_hold is set, as low_now is, until the PDX of init
+       sets low_exit. The per-rank read and write registers reset to zero,
+       as cas_dec_q does, and each tRAS copy resets to zero, as the single
+       register did.
+     - smoke, init_wake_order (4 PDX), reset_core, a_low_hold_is_low
+   * - 8
+     - A core reset while the issue register holds a CAS or a PRE/ACT, and
+       while the per-rank CAS decode is set.
+     - none
+     - Holds. Every new flop is cleared by the core reset, together with the
+       flops that it copies and with the sent register of vd_soft. After
+       the reset the decision sequence is the same as before the change.
+     - reset_core full, min and PORTS=4 (the four-port run resets once with
+       a decision in the register)
+   * - 9
+     - CAS commands of one rank in consecutive cycles: read after write in
+       one bank group, and a CAS of another rank in c + 1 after one of rank
+       r in c.
+     - none
+     - Holds. rd_bank_q, wr_bank_q, rd_group_q and wr_group_q of rank r load
+       the read or write bit of r ANDed with the bank and group decode, on
+       the edge that loads cas_dec_q. In c + 1 each bit equals the old
+       product of rd_here or wr_here and the cas_dec_q field. A CAS of
+       another rank clears rank r's bits as cas_dec_q.rd[r] falls. tCCD_L,
+       tWTR_L, tRTP and tWR reload in the same cycle, and the rank views
+       matched the earlier RTL in every traced cycle. A second CAS to the
+       same bank in the next cycle needs tCCD_L of at most 7 nCK and
+       occurred in no run.
+     - random_timing (553 CAS pairs of one rank, 15 of one bank group),
+       stage_b2b_cas, wtr_reorder, target4_stream, the device model
+   * - 10
+     - ACT in cycle c, and the PRE check of the bank in every later cycle
+       up to tRAS, including a commit that changes tRAS.
+     - none
+     - Holds. Every tRAS copy loads within_of(ras_bound_d) each cycle, so
+       all copies hold one value and a new bound reaches all of them on one
+       edge. Rank r reads copy r in the PRE check, in the same cycle as the
+       old register.
+     - a_within_bound (copy r against ras_bound_i for every bank in every
+       cycle), random_timing, commit_traffic, act_faw_m4
+   * - 11
+     - BUILD=min, and the four-port builds.
+     - none
+     - Holds. soft_slot has two bits per rank in every build. The FCFS pick
+       of BUILD=min also takes slot 1 only when slot 0 was dropped.
+       PORTS=4 narrows only the key, which soft_slot does not use.
+     - stage_b2b_cas min (98 CAS from slot 1), soft_random min and
+       PORTS=4, unit_soft (BUILD=min, PORTS=4), reset_core PORTS=4
+   * - 12
+     - Builds with VD_NO_ASSERT, in which the key registers of vd_soft and
+       a_slot_has_key are left out.
+     - none
+     - Holds. The pool reads only soft_slot, sent_valid and sent_entry, and
+       none of them comes from the key registers.
+     - make elab (four builds), Verilator lint of the four builds
