@@ -1239,3 +1239,148 @@ case, the reason it holds and the test or check that exercises it.
      - Holds. The pool reads only soft_slot, sent_valid and sent_entry, and
        none of them comes from the key registers.
      - make elab (four builds), Verilator lint of the four builds
+
+14 Rank of the decided PRE or ACT and the pool's issue copy
+===========================================================
+
+Each copy of the issue register also carries bank_cmd, the rank whose PRE,
+ACT or PREA was decided, decoded in vd_arb from pa_grant and the command of
+the rank's offer. The filter of the registered candidates in vd_soft reads
+bank_cmd[r] in place of the rank compare of the decided PRE/ACT, and reads
+a non-zero soft_slot[r] in place of the rank compare of the decided soft
+CAS. The soft pool takes its decided CAS, decided PRE/ACT, ACT wait and CAS
+match from a seventh copy (CopyPool, port pool_issued_i), while the filter
+and the insertion path keep CopySoft. The new assertions are
+a_bank_cmd_rank in vd_arb and vd_soft, a_soft_slot_rank and a_pool_copy.
+The change must give the same behaviour, cycle for cycle. The cases below
+were worked through the RTL cycle by cycle. The decisions, acknowledges,
+the issue register, the candidates of vd_soft, its sent register and the
+valid, ready, need, sent and wait state of the pool were traced every cycle
+in 38 top-level runs (full and min builds, eight and four ports) and in
+unit_soft at seed 1 (full, min and PORTS=4, stub and arbiter phases). Each
+trace was compared with the same run of the RTL before the change. Every
+trace matched, and every run passed in both. unit_pwr and unit_arb pass
+at seed 1. Verilator lint of the four builds gives no warning. As a check
+of the method, PREA was taken out of the bank_cmd decode in a scratch
+copy. stage_upd_prea then failed a_bank_cmd_rank of vd_soft 24 times, and
+its trace first differed at cycle 5078, where the PREA of a soft rank no
+longer dropped the CAS candidates of that rank. No case fails. The table
+gives each case, the reason it holds and the test or check that exercises
+it. The counts are summed over the traced runs.
+
+.. list-table:: Bank command rank and pool copy review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - A PREA of soft rank r is decided in cycle c while vd_soft holds CAS
+       candidates of r that it chose in c. The PREA reaches the filter in
+       c + 1.
+     - none
+     - Holds. pa_grant is one-hot, and pa_issue is the offer of the granted
+       rank, which carries rank r. bank_cmd[r] is therefore set exactly when
+       the old test (a valid PRE, ACT or PREA with rank r) was true.
+       pa_prev.all still comes from CopySoft, and every candidate of r is
+       dropped.
+     - stage_ref_prea, stage_upd_prea, sr_ref_busy and soft_scrub_busy (20
+       PREA of a rank with registered CAS candidates), unit_soft (97 in its
+       three runs), a_bank_cmd_rank
+   * - 2
+     - A soft PRE or ACT to the bank of a registered CAS candidate of the
+       same rank, with an aged candidate ahead (full build) or in FCFS order
+       (min build), where the dropped bank stops the rank.
+     - none
+     - Holds. rank_touched is the same bit as before, and the bank compare
+       and the stop rule are unchanged.
+     - soft_random, soft_random_h2s2, soft_random_s2, soft_age_cap and the
+       stage tests (177 registered CAS candidates dropped by a PRE, ACT or
+       PREA of their bank, none of them in a min build), unit_soft min
+   * - 3
+     - A maintenance command is decided on the PRE/ACT slot of a rank with
+       soft candidates: the PREA of a refresh or update slot, and an MRS,
+       REF, ZQCS, PDE, PDX, SRE or SRX.
+     - none
+     - Holds. bank_cmd is decoded from the command alone, as the old valid
+       bit of pa_prev was, so a maintenance PREA touches the rank and the
+       other commands do not. The source of the command plays no part in
+       either version.
+     - update_slot, pd_slot full and min, init_table, refresh_hard,
+       stage_hard_prea_accept, cke_low_commit_init, soft_self_refresh (702
+       maintenance ACT, PRE or PREA, 1087 other maintenance commands),
+       a_bank_cmd_rank
+   * - 4
+     - A PRE or ACT of a hard rank, while soft ranks hold candidates.
+     - none
+     - Holds. bank_cmd is set for the hard rank only, as the old rank compare
+       was. vd_soft holds no candidate of a hard rank, so nothing is dropped
+       in either version.
+     - hard_random full, min and PORTS=4, refresh_random, soft_self_refresh
+       (20655 hard PRE or ACT), unit_soft (hard PRE and ACT of the stub)
+   * - 5
+     - A scrub CAS is decided on a soft rank whose own CAS candidates are
+       registered in vd_soft.
+     - none
+     - Holds. soft_slot is set only for a SrcSoft slot, and the old test
+       required a SrcSoft CAS. No candidate is dropped as issued in either
+       version.
+     - scrub_ce full and min, soft_scrub_busy, a_soft_slot_rank. No traced
+       run decided a scrub CAS on a rank with registered soft CAS
+       candidates.
+   * - 6
+     - A soft CAS of rank q is decided in cycle c while candidates of q and
+       of another rank r are registered.
+     - none
+     - Holds. soft_slot[q] is non-zero and soft_slot[r] is zero, as the old
+       rank compare gave. The port, slot, direction and RMW compare still
+       reads the CAS from CopySoft, so only the candidate of the decided
+       line is dropped.
+     - soft_back_to_back, stage_b2b_cas, target4_stream, soft_random
+       (55616 registered candidates dropped as issued), a_soft_slot_rank
+   * - 7
+     - Reset, and the first cycle after reset.
+     - none
+     - Holds. The core reset clears all seven copies, and the arbiter and
+       vd_soft share it. bank_cmd and soft_slot are zero in the first cycle,
+       as were the old valid bits.
+     - reset_core full, min and PORTS=4, smoke. The reset runs carry no
+       soft traffic, so no soft candidate is in flight at the reset.
+   * - 8
+     - The pool reads CopyPool while the filter and the insertion path read
+       CopySoft.
+     - none
+     - Holds. Both copies load the same decision on the same edge from the
+       same reset. The pool's inputs (cas_prev, pa_prev, act_wait and
+       cas_match) are the functions of the old copy. The keep attribute
+       holds the copies apart in synthesis.
+     - every traced run (pool state matched in every cycle), a_pool_copy
+   * - 9
+     - BUILD=min, and the four-port builds.
+     - none
+     - Holds. bank_cmd has one bit per rank in every build. PORTS=4 narrows
+       only the port of the key, which bank_cmd and soft_slot do not use.
+     - soft_random min and PORTS=4, hard_random PORTS=4, reset_core
+       PORTS=4, smoke min with PORTS=4, unit_soft (BUILD=min, PORTS=4)
+   * - 10
+     - The unit bench of vd_soft, with its stub and with the arbiter.
+     - none
+     - Holds. The stub decodes bank_cmd from the valid bit, command and rank
+       of its PRE/ACT, the old test. It names a slot for every soft CAS and
+       none for its hard CAS. The bench drives issued and pool_issued from
+       one source in either phase, so a_pool_copy holds across a change of
+       phase.
+     - unit_soft full, min and PORTS=4 (about 16,000 stub cycles and 4,900
+       arbiter cycles each, traces matched)
+   * - 11
+     - Builds with VD_NO_ASSERT, in which the rank compares of cas_prev and
+       pa_prev are left out.
+     - none
+     - Holds. The filter reads only bank_cmd, soft_slot and the key and bank
+       fields of the CopySoft copy. Verilator with VD_NO_ASSERT gives the
+       same warnings before and after the change, none of them on the new
+       signals.
+     - Verilator lint of the four builds, with and without VD_NO_ASSERT

@@ -253,6 +253,12 @@ failing test shows.
        Synthesis that keeps every register was not run. The best-effort
        mode gave no proof on an earlier four-port netlist, and was not run
        with the resets named.
+   * - Pass line of the top-level bench
+     - The summary line of a top-level test counts the errors of its
+       checkers, scoreboard and models, but not failed assertions of the
+       RTL. A run whose only fault is a failed assertion prints the error
+       and TEST PASSED, and the simulator then exits with status 1, which
+       ``make test`` and the regression lists count as a failure.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
