@@ -8,8 +8,8 @@ Known issues
 Version 1.0 has every feature of the requirements and no known data
 corruption or hang. Under the constraints with clock uncertainty and real
 minimum delays, ``make synth`` of the eight-port controller meets 2.5 ns
-with little margin, and ``make pnr`` has not been run on the RTL of this
-revision.
+with little margin, and ``make pnr`` fails on this revision at setup at
+the slow corner and at hold at the fast corner.
 Target 3 is missed under 1 KiB bursts in both
 builds (``target3_burst``, ``target3_burst_bg``), and by 0.1 point with
 idle batches in BUILD=min (``target3_idle``). The
@@ -78,6 +78,14 @@ The table lists the requirements' figures that are not met.
 
    * - Target
      - Status
+   * - ``make pnr`` of the four-port build at both corners
+     - Missed on this revision: setup at the slow corner by -100.5 ps on 58
+       endpoints and hold at the fast corner by -1.4 ps on one endpoint
+       (``make pnr``, README section 3.1). The setup misses lie on paths
+       from the AXI inputs through chains of hold buffers, see "Hold
+       buffering" below. The layout of the revision before the decoded
+       issue register fields passed at both corners with the same
+       constraints and settings.
    * - Target 3 under a 1 KiB burst pattern
      - See ``target3_burst`` and ``target3_burst_bg`` above.
    * - Target 3 with idle batches in BUILD=min
@@ -232,16 +240,16 @@ failing test shows.
        registered CAS candidates. Synthesis buffers these nets differently
        after small changes of the RTL around them, so such a change can
        make the target fail again.
-   * - Layout of this revision
-     - ``make pnr`` has not been run on the RTL of this revision, so no
-       layout, hold, crossing or equivalence figure of it exists. The last
-       run was on the RTL before the timing changes above.
    * - Hold buffering
      - Inputs have a minimum delay of 0 ps and meet the full latency of the
-       clock tree, so hold repair must pad nearly every register behind an
-       input, and on an earlier revision it reached its buffer limit.
-       Modelling the clock latency of the neighbouring logic on the input
-       delays, or bounding the tree's skew, was not tried.
+       clock tree, about 650 ps at the slow corner in ``make pnr``, so hold
+       repair must pad nearly every register behind an input. On this
+       revision 92,370 endpoints missed hold after clock tree synthesis,
+       repair stopped at its buffer limit (126,738 buffers) and added
+       139,622 more after global routing, and the padding on the input
+       paths costs their setup. Modelling the clock latency of the
+       neighbouring logic on the input delays, or bounding the tree's skew,
+       was not tried.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
        new pulses on clocks, clears and crossings switched off. With two
