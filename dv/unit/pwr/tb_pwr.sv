@@ -106,6 +106,15 @@ module tb_pwr;
   // The unit sees every decision and acknowledge a cycle late, from the
   // issue register. The checks below take the decision from there too, and
   // the request and hold that the arbiter decided it from a cycle earlier.
+  logic [NumRanks-1:0] dec_bank_cmd;
+
+  always_comb begin
+    for (int r = 0; r < NumRanks; r++) begin
+      dec_bank_cmd[r] = dec_pa.valid && (dec_pa.cmd inside {CmdAct, CmdPre, CmdPrea}) &&
+                        (dec_pa.rank == rank_t'(r));
+    end
+  end
+
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       issued     <= '0;
@@ -117,12 +126,7 @@ module tb_pwr;
           cas: dec_cas,
           pa: dec_pa,
           ack: dec_ack,
-          bank_cmd:
-          (
-          dec_pa.valid && dec_pa.cmd inside {CmdAct, CmdPre, CmdPrea}
-          ) ?
-          NumRanks'(1) << dec_pa.rank
-          : '0,
+          bank_cmd: dec_bank_cmd,
           low_enter: (dec_pa.cmd inside {CmdPde, CmdSre}) ? dec_ack : '0,
           low_exit: (dec_pa.cmd inside {CmdPdx, CmdSrx}) ? dec_ack : '0,
           soft_slot: '0
