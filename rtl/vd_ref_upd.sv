@@ -113,22 +113,26 @@ module vd_ref_upd
   logic held_q, held_d;
 
   logic late_q, late_d;
-  logic busy, last, cut, late, settled, sre_ok;
+  logic busy, last, cut, late, settled, sre_ok, master_live;
   logic [NumRanks-1:0] acked, pending;
   cyc_t stop_d;
 
-  assign busy    = (state_q != UpdIdle);
-  assign last    = busy && (left_q == '0);
-  assign cut     = busy && (left_q <= CutLeft);
-  assign late    = late_q;
-  assign acked   = busy ? maint_ack_i : '0;
-  assign pending = mask_q & ~acked;
+  assign busy        = (state_q != UpdIdle);
+  assign last        = busy && (left_q == '0);
+  assign cut         = busy && (left_q <= CutLeft);
+  assign late        = late_q;
+  assign acked       = busy ? maint_ack_i : '0;
+  assign pending     = mask_q & ~acked;
   // No grant before the DFI low-power handshake has ended, because the PHY
   // may still be waking up.
-  assign settled = (quiet_q == '0) && !lp_active_i;
+  assign settled     = (quiet_q == '0) && !lp_active_i;
 
   // A PHY master in self-refresh waits while a rank owes a REF
-  assign sre_ok  = SelfRefresh && !sre_wait_i;
+  assign sre_ok      = SelfRefresh && !sre_wait_i;
+
+  // The PHY may drop its request at any point of the slot. SRE and the hold
+  // of soft self-refresh entry follow only a request that is still up.
+  assign master_live = master_q && pm_req_q;
 
   always_comb begin
     state_d       = state_q;
@@ -165,7 +169,10 @@ module vd_ref_upd
     unique case (state_q)
       // All ranks precharged, then into self-refresh if the PHY asks for it
       UpdPrea: begin
-        if (pending == '0 && sr_q && sre_wait_i) begin
+        if (pending == '0 && sr_q && !master_live) begin
+          state_d = UpdDrain;
+          sr_d    = 1'b0;
+        end else if (pending == '0 && sr_q && sre_wait_i) begin
           // An SRX decided in the first cycles of the slot is missed by the
           // check at its start. Its rank's PREA waits for tXS, so the check
           // is repeated here, and the slot goes on without the PHY master.
@@ -188,7 +195,7 @@ module vd_ref_upd
       UpdSre: begin
         if (pending == '0) begin
           state_d = UpdDrain;
-        end else if (late) begin
+        end else if (late || !master_live) begin
           state_d = UpdSrx;
           mask_d  = '0;
         end
@@ -403,6 +410,7 @@ module vd_ref_upd
   `VD_ASSERT(a_ctrlupd_held, ctrlupd_q && cu_ack_q && !late |=> ctrlupd_q, clk_i, rst_ni)
   `VD_ASSERT(a_self_refresh_left, !last || in_sr_q == '0, clk_i, rst_ni)
   `VD_ASSERT(a_sre_after_ref, !(mask_d != '0 && cmd_d == CmdSre) || !sre_wait_i, clk_i, rst_ni)
+  `VD_ASSERT(a_sre_on_request, !(mask_d != '0 && cmd_d == CmdSre) || master_live, clk_i, rst_ni)
   `VD_ASSERT(a_held_on_request, held_q |-> $past(pm_req_q && pm_sr_q), clk_i, rst_ni)
   `VD_ASSERT(a_grants_end_early, !last || !grant, clk_i, rst_ni)
   `VD_ASSERT_KNOWN(a_state_known, state_q, clk_i, rst_ni)
@@ -425,10 +433,16 @@ module vd_ref_upd
   `VD_ASSERT(a_late_in_step, late_q == (left_q <= stop_now), clk_i, rst_ni)
 `endif
 
-  // A request is withdrawn only once the slot is running out
+  // A request is withdrawn only once the slot is running out, or an SRE once
+  // the PHY master has dropped
+  logic request_kept;
+
+  assign request_kept = !late && (cmd_q != CmdSre || master_live);
+
   for (genvar r = 0; r < NumRanks; r++) begin : g_held
-    `VD_ASSERT(a_request_held, mask_q[r] && !acked[r] && !late |=> mask_q[r] && $stable(cmd_q),
-               clk_i, rst_ni)
+    `VD_ASSERT(a_request_held,
+               mask_q[r] && !acked[r] && request_kept |=> mask_q[r] && $stable(cmd_q), clk_i,
+               rst_ni)
   end
 
   // ===========================================================================
@@ -441,5 +455,9 @@ module vd_ref_upd
   `VD_COVER(c_master_self_late_wait, state_q == UpdPrea && pending == '0 && sr_q && sre_wait_i,
             clk_i, rst_ni)
   `VD_COVER(c_slot_phy_update, $rose(phyupd_q), clk_i, rst_ni)
+  `VD_COVER(c_master_drop_before_sre, state_q == UpdPrea && pending == '0 && sr_q && !master_live,
+            clk_i, rst_ni)
+  `VD_COVER(c_master_drop_in_sre, state_q == UpdSre && pending != '0 && !late && !master_live,
+            clk_i, rst_ni)
 
 endmodule
