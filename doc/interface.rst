@@ -2599,11 +2599,17 @@ commands are not all decided by the time 3 cycles of the slot remain
 (X_upd + 3 in self-refresh), the request is not acknowledged in this slot.
 Nor is a request that is low at the DFI three or more cycles before its
 acknowledge would rise, even when the PHY raises it again in the same slot.
-Such a request counts as taken for the order of the next slot, unless it
-drops while the slot waits for a REF before its PREA. The slot then goes on
-to the PHY update and the controller update. A self-refresh request that
-drops after its SRE leaves the slot through SRX to every rank, and the slot
-runs to its full length.
+Such a request counts as taken for the order of the next slot. Let c be the
+first cycle in which dfi_phymstr_req is low at the DFI and P the cycle in
+which the last PREA of the slot is on the DFI. A request without
+self-refresh, and a self-refresh request with c no later than P - 3, gets no
+SRE and does not wait for a REF, and the slot goes on to the PHY update and
+the controller update. A self-refresh request with c at P - 2 or later is
+treated as one that is still high when its PREA commands end, so it waits
+for a REF as above when a rank owes one. Otherwise SRE commands can still
+follow, none of them on the DFI later than cycle c + 5. SRX then goes to
+every rank that took an SRE in the slot, no further request is served, and
+the slot runs to its full length.
 After a PHY master every row is closed. The timing rules below hold at the
 DFI, with the acknowledges of the first two steps and dfi_ctrlupd_req called
 grants.
@@ -2647,9 +2653,9 @@ be set for its longest update or PHY master request, plus X_upd + 3 for a
 PHY master request in self-refresh and LP_WAKEUP_CYCLES when LP_EN is set.
 A PHY master request whose PREA and SRE commands do not fit leaves the rest
 of the slot without a grant, after SRX to any rank that it put into
-self-refresh, and counts as taken for the order of the next slot. Ranks in power-down stay
-there through a slot without a PHY master request, and an opening slot ends
-the DFI low-power handshake (section 14.6).
+self-refresh. Ranks in power-down stay there through a slot without a PHY
+master request, and an opening slot ends the DFI low-power handshake
+(section 14.6).
 
 14.4 Power-down
 ---------------
@@ -2762,7 +2768,9 @@ an SRX (section 14.3), no soft rank starts an entry of its own, and a soft
 rank in its own self-refresh leaves it with SRX once no slot holds it. Each
 such exit therefore comes right after a slot in which the request waited,
 and its REF comes from the rank's refresh slots in the frames that follow.
-The ranks return to their own settings once the PHY drops its request.
+The ranks return to their own settings once the PHY drops its request, and
+an entry of their own can start from cycle c + 2 on, with c the first cycle
+in which the request is low at the DFI.
 
 The CKE-low residency of target 3 (section 13) is meant to be reached with
 the soft rank set to PD_EN = 1 and PD_IDLE = 0, so that CKE is high only
