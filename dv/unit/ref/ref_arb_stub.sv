@@ -14,6 +14,8 @@ module ref_arb_stub
     input  logic       [NumRanks-1:0] hold_i,
     input  logic       [NumRanks-1:0] down_i,
     input  logic                      update_i,
+    input  logic       [NumRanks-1:0] srx_i,
+    input  logic       [NumRanks-1:0] late_prea_i,
     input  int                        late_pct_i,
     input  longint                    cycle_i,
     output logic       [NumRanks-1:0] maint_ack_o,
@@ -24,6 +26,8 @@ module ref_arb_stub
   // Request seen by the arbiter
   // ===========================================================================
   // A rank that is down answers nothing but SRX, which raises CKE itself.
+  // Every other command waits tXS after an SRX, whether it was decided here
+  // or placed in the issue register by another unit (srx_i).
   // As in the arbiter, a request is registered for one cycle before it can be
   // decided, is skipped in the cycle after a command of its rank, and at most
   // one maintenance command is decided per cycle. Each request gets a
@@ -52,17 +56,25 @@ module ref_arb_stub
       at = (last_nck[r][int'(CmdSre)] + t.ckesr > at) ? last_nck[r][int'(CmdSre)] + t.ckesr : at;
       default: ;
     endcase
+    if (cmd != CmdSrx && last_nck[r][int'(CmdSrx)] + t.xs > at)
+      at = last_nck[r][int'(CmdSrx)] + t.xs;
     return at;
   endfunction
 
   // Latest decision the slot arithmetic allows. In the update slot every
   // rank is held, so the arbiter takes each command at its first legal phase
-  // and only the other ranks' maintenance commands come first.
+  // and only the other ranks' maintenance commands come first. A rank in
+  // late_prea_i takes its PREA there as late as T_close allows, as after a
+  // write decided just before the slot.
   function automatic longint latest_nck(input int r, input cmd_e cmd, input longint early);
     timing_t t;
     longint  at;
     t = cfg_i.timing;
-    if (update_i) return early;
+    if (update_i) begin
+      if (cmd != CmdPrea || !late_prea_i[r]) return early;
+      at = 4 * hold_start[r] + close_nck(t) - 4;
+      return (at < early) ? early : at;
+    end
     unique case (cmd)
       CmdPrea: begin
         at = 4 * hold_start[r] + close_nck(t) - 4 + PaWait;
@@ -91,6 +103,7 @@ module ref_arb_stub
       hold_q <= hold_i;
       for (int r = 0; r < NumRanks; r++) begin
         if (hold_i[r] && !hold_q[r]) hold_start[r] = cycle_i;
+        if (srx_i[r]) last_nck[r][int'(CmdSrx)] = 4 * cycle_i;
       end
       if (decision_o.valid) begin
         last_nck[decision_o.rank][int'(decision_o.cmd)] = decision_o.nck;
@@ -119,7 +132,8 @@ module ref_arb_stub
           late           = latest_nck(r, seen_q[r].cmd, early);
           tracked[r]     = 1'b1;
           tracked_cmd[r] = seen_q[r].cmd;
-          if ($urandom_range(99) < late_pct_i) target[r] = late;
+          if (update_i && late_prea_i[r] && seen_q[r].cmd == CmdPrea) target[r] = late;
+          else if ($urandom_range(99) < late_pct_i) target[r] = late;
           else target[r] = early + longint'($urandom_range(int'(late - early)));
         end
       end

@@ -38,10 +38,37 @@ module ref_checker
     input logic phyupd_ack_i,
     input logic phymstr_req_i,
     input logic phymstr_sel_i,
-    input logic phymstr_ack_i
+    input logic phymstr_ack_i,
+
+    // Hold of soft self-refresh entry for a waiting PHY master
+    input logic self_block_i
 );
 
   localparam int Upd = NumRanks;
+
+  // The PHY request reaches the unit in its DFI cycle, and a command decided
+  // in cycle d is on the DFI in cycle d + CmdDelay. With the drop c and the
+  // last PREA P counted at the DFI, c <= P - 3 becomes a drop no later than
+  // the decision of the last PREA, and an SRE on the DFI by c + 5 one
+  // decided by c + 5 - CmdDelay.
+  localparam int SreAfterDrop = 5 - CmdDelay;
+  // Margin on a grant owed to a request that stayed high
+  localparam int GrantSlack = 8;
+
+  // PHY master request in cycle w - 1 of an update slot
+  typedef enum int {
+    MasterNone,      // low, nothing to take
+    MasterDeferred,  // the PHY update goes first
+    MasterTaken,
+    MasterEither     // the order of the previous slot is not known
+  } master_e;
+
+  // What the slot's PHY master request counts as for the next slot
+  typedef enum int {
+    OrderFree,
+    OrderTaken,
+    OrderUnknown
+  } order_e;
 
   // ===========================================================================
   // Expected values
@@ -118,6 +145,21 @@ module ref_checker
   longint                                  forced_room;
   longint                                  upd_withdrawn;
 
+  // PHY master of the update slot
+  master_e                                 master_state;
+  order_e                                  master_order;
+  bit                                      upd_master_sr;
+  bit                                      upd_phyupd;
+  bit                                      upd_acked;
+  longint                                  master_low;
+  longint                                  last_prea;
+  longint                                  last_sre;
+  bit                                      owed_start;
+  bit                                      owed_prea;
+  logic                                    sr_low_q;
+  logic                                    sr_low_q2;
+  longint                                  sr_low_at;
+
   // Handshake history
   logic       [         2:0]               grant_q;
   logic       [         1:0]               ctrlupd_ack_h;
@@ -156,6 +198,26 @@ module ref_checker
   int hard_slots, soft_slots, refs, zqs, upd_slots, withdrawals, scrubs, lp_delayed;
   int ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops;
   int soft_postponed, soft_pulled;
+  int deferred_slots, master_drops, drop_sres, early_drops;
+
+  // A rank with CKE raised that owes the REF of an SRX
+  function automatic bit owed_any();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (srx_owed[r] && !cke_low_i[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit any_sre();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (upd_sre[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic longint lmax(input longint a, input longint b);
+    return (a > b) ? a : b;
+  endfunction
 
   // ===========================================================================
   // Per cycle
@@ -209,6 +271,38 @@ module ref_checker
       got_zq[r] |= (cmd == CmdZqcs);
       busy_until[r] = decision_i.nck + busy_nck(cmd);
     end else if (slot_i[Upd]) begin
+      if ((cmd == CmdPrea || cmd == CmdSre)
+          && (master_state == MasterNone || master_state == MasterDeferred))
+        fail($sformatf("%s of rank %0d in an update slot that took no PHY master", cmd.name(), r));
+      if (cmd == CmdPrea && upd_master_sr && !SelfRefresh)
+        fail("PREA for a self-refresh PHY master in a build without it");
+      if (cmd == CmdPrea) begin
+        last_prea = c;
+        owed_prea = owed_any();
+      end
+
+      // A request that drops before the slot asks for its SRE gets none, and
+      // a later drop stops the SREs not yet decided
+      if (cmd == CmdSre) begin
+        if (master_low >= 0 && master_low <= last_prea) begin
+          fail($sformatf(
+               "SRE of rank %0d after the PHY master request dropped in cycle %0d, last PREA in cycle %0d",
+               r,
+               master_low,
+               last_prea
+               ));
+        end
+        if (master_low >= 0 && c > master_low + SreAfterDrop) begin
+          fail($sformatf(
+               "SRE of rank %0d decided %0d cycles after the PHY master request dropped",
+               r,
+               c - master_low
+               ));
+        end
+        if (master_low >= 0) drop_sres++;
+        last_sre = c;
+      end
+
       unique case (cmd)
         CmdPrea: if (upd_prea[r]) fail($sformatf("second PREA of rank %0d in an update slot", r));
         CmdSre:  if (!upd_prea[r] || upd_sre[r]) fail($sformatf("SRE of rank %0d out of order", r));
@@ -403,6 +497,24 @@ module ref_checker
       upd_sre[r]  = 1'b0;
       upd_srx[r]  = 1'b0;
     end
+
+    // Requests of cycle w - 1, the cycle before the one before the start
+    upd_phyupd    = phyupd_req_h[1];
+    upd_master_sr = phymstr_sel_h[1];
+    upd_acked     = 1'b0;
+    last_prea     = -1;
+    last_sre      = -1;
+    owed_start    = owed_any();
+    owed_prea     = 1'b0;
+    if (!phymstr_req_h[1]) master_low = c - 2;
+    else if (!phymstr_req_h[0]) master_low = c - 1;
+    else master_low = -1;
+    if (!phymstr_req_h[1]) master_state = MasterNone;
+    else if (!upd_phyupd || master_order == OrderFree) master_state = MasterTaken;
+    else if (master_order == OrderTaken) master_state = MasterDeferred;
+    else master_state = MasterEither;
+    if (master_state == MasterDeferred) deferred_slots++;
+    if (master_state != MasterNone && master_low >= 0) master_drops++;
     if (!anchored) begin
       // Window 0 came first, with the due of rank 0
       anchored = 1'b1;
@@ -441,7 +553,72 @@ module ref_checker
     if (!upd_granted && !upd_down && !self_entered && upd_len > drain_len + 4 && !upd_ctrl) begin
       fail("update slot without a controller update");
     end
+    if (self_entered && c - upd_start != upd_len) begin
+      fail(
+          $sformatf(
+          "update slot with an SRE lasted %0d cycles, expected its full %0d", c - upd_start, upd_len
+          ));
+    end
+    if (upd_master_sr && master_state == MasterTaken && master_low >= 0 && last_prea >= 0
+        && master_low <= last_prea && !owed_prea)
+      early_drops++;
+    check_master_grant();
+    master_order = order_of_slot();
   endtask
+
+  // PHY master grant owed to a request that stayed high through the slot's
+  // PREA, or SRE, commands
+  task automatic check_master_grant();
+    longint last, due, deadline;
+    bit all;
+    if (master_state != MasterTaken && master_state != MasterEither) return;
+    if (upd_acked || upd_down) return;
+    all = 1'b1;
+    for (int r = 0; r < NumRanks; r++) all &= upd_master_sr ? upd_sre[r] : upd_prea[r];
+    if (!all) return;
+    last = upd_master_sr ? last_sre : last_prea;
+    deadline = upd_start - 2 + upd_len - (upd_master_sr ? exit_len : 0);
+    due = lmax(lmax(last + longint'(CmdDelay) + 3, upd_start + drain_len + 2), upd_start + 20) +
+        longint'(GrantSlack);
+    if (due <= deadline && (master_low < 0 || master_low > due)) begin
+      fail($sformatf(
+           "no phymstr_ack in the slot from cycle %0d, request high through cycle %0d, last %s in cycle %0d",
+           upd_start,
+           due,
+           upd_master_sr ? "SRE" : "PREA",
+           last
+           ));
+    end
+  endtask
+
+  // A PHY master request taken in the slot counts for the order of the next
+  // one when it is acknowledged, dropped or left without room. A
+  // self-refresh request held back for a REF does not count, and one that
+  // drops after the decision of the last PREA is held back as if still high.
+  function automatic order_e order_of_slot();
+    bit all_prea, some_prea;
+    if (master_state == MasterNone || master_state == MasterDeferred) return OrderFree;
+    if (upd_acked) return OrderTaken;
+    if (master_state == MasterEither || upd_down) return OrderUnknown;
+    if (upd_master_sr && !SelfRefresh) return OrderFree;
+    if (!upd_master_sr || !cfg_i.refresh.ref_en) return OrderTaken;
+    all_prea  = 1'b1;
+    some_prea = 1'b0;
+    for (int r = 0; r < NumRanks; r++) begin
+      all_prea &= upd_prea[r];
+      some_prea |= upd_prea[r];
+    end
+    if (master_low >= 0) begin
+      if (owed_start && !some_prea) return OrderUnknown;
+      if (!all_prea || master_low <= last_prea || !owed_prea) return OrderTaken;
+    end else if (owed_start && !some_prea) begin
+      return OrderFree;
+    end
+    if (all_prea && owed_prea && !any_sre() && last_prea + longint'(GrantSlack) <
+        upd_start - 1 + upd_len - exit_len - 3)
+      return OrderFree;
+    return OrderUnknown;
+  endfunction
 
   // Rise and fall of the three handshakes
   task automatic on_grants(input longint c);
@@ -476,6 +653,7 @@ module ref_checker
     // Controller update
     if (ctrlupd_req_i && !grant_q[0]) begin
       if (upd_ctrl) fail("second controller update in one slot");
+      if (any_sre()) fail("controller update in a slot with an SRE");
       upd_ctrl = 1'b1;
       ctrl_grants++;
     end
@@ -489,6 +667,10 @@ module ref_checker
     if (phyupd_ack_i && !grant_q[1]) begin
       if (c - phyupd_asked > 3 * frame)
         fail($sformatf("phyupd waited %0d cycles", c - phyupd_asked));
+      if (any_sre()) fail("PHY update in a slot with an SRE");
+      if (master_state == MasterTaken && !upd_master_sr && master_low < 0 && last_prea < 0
+          && !upd_down)
+        fail("phyupd_ack ahead of the PHY master that the slot took");
       upd_granted = 1'b1;
       phy_grants++;
     end
@@ -507,7 +689,19 @@ module ref_checker
       if (!down_since_ask && c - phymstr_asked > 3 * frame) begin
         fail($sformatf("phymstr waited %0d cycles", c - phymstr_asked));
       end
-      upd_sr = phymstr_sel_h[1];
+      if (master_state == MasterNone) fail("phymstr_ack for a request low in cycle w - 1");
+      if (master_state == MasterDeferred) fail("phymstr_ack ahead of the waiting PHY update");
+      // The acknowledge reaches the DFI a cycle later, where it may rise at
+      // most two cycles after the drop
+      if (master_low >= 0 && c >= master_low + 2) begin
+        fail($sformatf(
+             "phymstr_ack %0d cycles after the request dropped in cycle %0d",
+             c - master_low,
+             master_low
+             ));
+      end
+      upd_acked = 1'b1;
+      upd_sr    = phymstr_sel_h[1];
       if (upd_sr && !SelfRefresh) fail("phymstr_ack for self-refresh in a build without it");
       for (int r = 0; r < NumRanks; r++) begin
         if (!upd_prea[r]) fail($sformatf("phymstr_ack before the PREA of rank %0d", r));
@@ -543,7 +737,9 @@ module ref_checker
         if (!maint_i[r].valid) begin
           withdrawals++;
           if (slot_i[r]) withdraw_at[r] = c;
-          else if (!down_i[r] && upd_withdrawn < 0) upd_withdrawn = c;
+          // A dropped PHY master request stops the slot's commands
+          else if (!down_i[r] && upd_withdrawn < 0 && !(master_low >= 0 && c > master_low))
+            upd_withdrawn = c;
         end else if (maint_i[r].cmd != maint_q[r].cmd) begin
           fail($sformatf("request of rank %0d changed before its ack", r));
         end
@@ -553,24 +749,34 @@ module ref_checker
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchored       = 1'b0;
-      upd_open       = 1'b0;
-      upd_seen       = 1'b0;
-      upd_end        = 0;
-      grant_q        = '0;
-      ctrlupd_ack_h  = '0;
-      phyupd_req_h   = '0;
-      phymstr_req_h  = '0;
-      phymstr_sel_h  = '0;
-      busy_h         = '0;
-      slot_q         = '0;
-      hold_q         = '0;
-      maint_q        = '0;
-      acked_q        = '0;
-      last_decision  = -100;
-      phyupd_asked   = 0;
-      phymstr_asked  = 0;
-      down_since_ask = 1'b0;
+      anchored                                               = 1'b0;
+      upd_open                                               = 1'b0;
+      upd_seen                                               = 1'b0;
+      upd_end                                                = 0;
+      grant_q                                                = '0;
+      ctrlupd_ack_h                                          = '0;
+      phyupd_req_h                                           = '0;
+      phymstr_req_h                                          = '0;
+      phymstr_sel_h                                          = '0;
+      busy_h                                                 = '0;
+      slot_q                                                 = '0;
+      hold_q                                                 = '0;
+      maint_q                                                = '0;
+      acked_q                                                = '0;
+      last_decision                                          = -100;
+      phyupd_asked                                           = 0;
+      phymstr_asked                                          = 0;
+      down_since_ask                                         = 1'b0;
+      master_state                                           = MasterNone;
+      master_order                                           = OrderFree;
+      master_low                                             = -1;
+      last_prea                                              = -1;
+      last_sre                                               = -1;
+      upd_acked                                              = 1'b0;
+      sr_low_q                                               = 1'b1;
+      sr_low_q2                                              = 1'b1;
+      sr_low_at                                              = 0;
+      {deferred_slots, master_drops, drop_sres, early_drops} = '0;
       for (int r = 0; r < NumRanks; r++) begin
         ref_open[r]    = 1'b0;
         busy_slots[r]  = 0;
@@ -662,6 +868,23 @@ module ref_checker
         fail("ranks released while the PHY still acknowledges the controller update");
       end
 
+      // First cycle of the slot with the PHY master request low
+      if (upd_open && !phymstr_req_i && master_low < 0) begin
+        master_low = c;
+        if (master_state != MasterNone && !upd_acked) master_drops++;
+      end
+
+      // Soft self-refresh entry is held only for a live self-refresh
+      // request. The unit registers the request and then the hold, so the
+      // hold may stay up in the cycle of a drop and the one after it.
+      if (self_block_i && (!SelfRefresh || (sr_low_q && sr_low_q2))) begin
+        fail($sformatf(
+             "soft self-refresh entry held in cycle %0d, self-refresh PHY master request low from cycle %0d",
+             c,
+             sr_low_at
+             ));
+      end
+
       on_requests(c);
       if (decision_i.valid) on_decision(c);
       on_scrub(c);
@@ -673,11 +896,15 @@ module ref_checker
           fail($sformatf("hold_next of rank %0d without a slot start", r));
       end
 
+      if (!sr_low_q && !(phymstr_req_i && phymstr_sel_i)) sr_low_at = c;
+
       grant_q       = {phymstr_ack_i, phyupd_ack_i, ctrlupd_req_i};
       ctrlupd_ack_h = {ctrlupd_ack_h[0], ctrlupd_ack_i};
       phyupd_req_h  = {phyupd_req_h[0], phyupd_req_i};
       phymstr_req_h = {phymstr_req_h[0], phymstr_req_i};
       phymstr_sel_h = {phymstr_sel_h[0], phymstr_sel_i};
+      sr_low_q2     = sr_low_q;
+      sr_low_q      = !(phymstr_req_i && phymstr_sel_i);
       busy_h        = {busy_h[0], busy_i};
       self_h        = {self_h[0], self_i};
       low_h         = {low_h[0], cke_low_i};
@@ -722,6 +949,9 @@ module ref_checker
         "tb_ref: update slots %0d, ctrlupd %0d, phyupd %0d, phymstr %0d (%0d self-refresh), cut %0d, withdrawn %0d",
         upd_slots, ctrl_grants, phy_grants, master_grants, master_sr_grants, forced_drops,
         withdrawals);
+    $display(
+        "tb_ref: PHY master requests dropped before their grant %0d (%0d by the last PREA), SREs after a drop %0d, deferred behind a PHY update %0d",
+        master_drops, early_drops, drop_sres, deferred_slots);
     $display("tb_ref: scrub phases %0d, update slots opened in DFI low power %0d", scrubs,
              lp_delayed);
     $display("tb_ref: slots of busy soft ranks without scrub lines %0d, skipped for tXSDLL %0d",

@@ -112,14 +112,16 @@ module ref_phy_stub
   // works for a random time after the acknowledge and drops its request, or
   // drops it at once when the acknowledge goes away first, which one request
   // in eight waits for. A request that is never acknowledged is given up
-  // after timeout_i cycles. PHY master requests ask for self-refresh at
-  // random, always or never, as master_sel_i gives.
-  phy_state_e state    [2];
-  longint     next_at  [2];
-  longint     asked_at [2];
-  int         work_left[2];
-  int         asked    [2];
-  int         given_up [2];
+  // after timeout_i cycles and stays low for three cycles at least, as a PHY
+  // that drops a request before its acknowledge must. PHY master requests
+  // ask for self-refresh at random, always or never, as master_sel_i gives.
+  phy_state_e state     [2];
+  longint     next_at   [2];
+  longint     asked_at  [2];
+  int         work_left [2];
+  int         asked     [2];
+  int         given_up  [2];
+  bit         unanswered[2];
 
   assign busy_o     = (state[0] != PhyIdle) || (state[1] != PhyIdle);
   assign requests_o = asked[0] + asked[1];
@@ -128,10 +130,11 @@ module ref_phy_stub
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       for (int k = 0; k < 2; k++) begin
-        state[k]    = PhyIdle;
-        next_at[k]  = 50 + 40 * k;
-        asked[k]    = 0;
-        given_up[k] = 0;
+        state[k]      = PhyIdle;
+        next_at[k]    = 50 + 40 * k;
+        unanswered[k] = 1'b0;
+        asked[k]      = 0;
+        given_up[k]   = 0;
       end
       phyupd_req        <= 1'b0;
       phyupd_type       <= '0;
@@ -171,7 +174,8 @@ module ref_phy_stub
               state[k]     = PhyWork;
             end else if (cycle_i - asked_at[k] > timeout_i) begin
               given_up[k]++;
-              state[k] = PhyRelease;
+              unanswered[k] = 1'b1;
+              state[k]      = PhyRelease;
             end
           end
           PhyWork: begin
@@ -186,6 +190,8 @@ module ref_phy_stub
           if (!ack) begin
             state[k]   = PhyIdle;
             next_at[k] = cycle_i + $urandom_range(1, gap_max_i);
+            if (unanswered[k] && next_at[k] < cycle_i + 3) next_at[k] = cycle_i + 3;
+            unanswered[k] = 1'b0;
           end
         end
       end

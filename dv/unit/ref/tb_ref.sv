@@ -172,6 +172,7 @@ module tb_ref;
   logic      [NumRanks-1:0] down;
   int                       late_pct;
   decision_t                decision;
+  logic      [NumRanks-1:0] late_prea;
   bit update_on, master_on;
   master_sel_e master_sel;
   int gap_max, timeout;
@@ -186,6 +187,8 @@ module tb_ref;
     .hold_i     (hold),
     .down_i     (down),
     .update_i   (slot[NumRanks]),
+    .srx_i      (handoff_mask),
+    .late_prea_i(late_prea),
     .late_pct_i (late_pct),
     .cycle_i    (cycle),
     .maint_ack_o(maint_ack),
@@ -204,7 +207,7 @@ module tb_ref;
     .ctrlupd_req_i(ctrlupd_req),
     .phyupd_ack_i (phyupd_ack),
     .phymstr_ack_i(phymstr_ack),
-    .dfi_o        (dfi_in),
+    .dfi_o        (dfi_phy),
     .busy_o       (phy_busy),
     .requests_o   (phy_requests),
     .timeouts_o   (phy_timeouts)
@@ -237,8 +240,30 @@ module tb_ref;
     .phyupd_ack_i (phyupd_ack),
     .phymstr_req_i(dfi_in.phymstr_req),
     .phymstr_sel_i(dfi_in.phymstr_state_sel),
-    .phymstr_ack_i(phymstr_ack)
+    .phymstr_ack_i(phymstr_ack),
+    .self_block_i (self_block)
   );
+
+  // ===========================================================================
+  // PHY requests driven by the test
+  // ===========================================================================
+  dfi_in_t dfi_phy;
+  bit      phy_direct;
+  logic    direct_master;
+  logic    direct_sel;
+  logic    direct_update;
+
+  always_comb begin
+    dfi_in = dfi_phy;
+    if (phy_direct) begin
+      dfi_in.phymstr_req       = direct_master;
+      dfi_in.phymstr_state_sel = direct_sel;
+      dfi_in.phymstr_cs_state  = '0;
+      dfi_in.phymstr_type      = '0;
+      dfi_in.phyupd_req        = direct_update;
+      dfi_in.phyupd_type       = '0;
+    end
+  end
 
   // ===========================================================================
   // DFI low-power handshake
@@ -368,6 +393,9 @@ module tb_ref;
   // ===========================================================================
   // Configuration
   // ===========================================================================
+  // Seeds 1000 to 1999 run the directed drops of a PHY master request
+  bit drop_mode;
+
   // Small random timing sets keep tREFI short. The window is sized for the
   // refresh slot and for an update slot with a self-refresh PHY master.
   function automatic cfg_t random_cfg();
@@ -375,40 +403,46 @@ module tb_ref;
     timing_t t;
     int close, window, update_min;
 
-    c = '0;
-    t = '0;
-    t.cl = 8'($urandom_range(12, 22));
-    t.cwl = 8'($urandom_range(9, 20));
-    t.ras = 8'($urandom_range(16, 52));
-    t.rtp = 8'($urandom_range(4, 12));
-    t.wr = 8'($urandom_range(8, 24));
-    t.rp = 8'($urandom_range(0, 3) == 0 ? $urandom_range(4, 7) : $urandom_range(8, 22));
-    t.rfc = 10'($urandom_range(0, 7) == 0 ? $urandom_range(4, 7) : $urandom_range(16, 140));
+    c      = '0;
+    t      = '0;
+    t.cl   = 8'($urandom_range(12, 22));
+    t.cwl  = 8'($urandom_range(9, 20));
+    t.ras  = 8'(drop_mode ? $urandom_range(40, 52) : $urandom_range(16, 52));
+    t.rtp  = 8'($urandom_range(4, 12));
+    t.wr   = 8'($urandom_range(8, 24));
+    t.rp   = 8'($urandom_range(0, 3) == 0 ? $urandom_range(4, 7) : $urandom_range(8, 22));
+    t.rfc  = 10'($urandom_range(0, 7) == 0 ? $urandom_range(4, 7) : $urandom_range(16, 140));
     t.zqcs = 8'($urandom_range(16, 64));
-    t.xs = 11'(int'(t.rfc) + $urandom_range(8, 16));
-    t.ckesr = 8'($urandom_range(4, 10));
-    t.cke = 8'($urandom_range(3, 8));
-    t.xp = 8'($urandom_range(4, 10));
-    t.rcd = 8'($urandom_range(8, 22));
-    t.ccd_l = 8'($urandom_range(5, 8));
-    t.wtr_s = 8'($urandom_range(2, 4));
-    t.wtr_l = 8'($urandom_range(4, 12));
-    t.rtw = 8'(imax(int'(t.cl) - int'(t.cwl), 0) + 6);
-    t.rtr = 8'($urandom_range(1, 3));
-    c.timing = t;
+    t.xs   = 11'(int'(t.rfc) + $urandom_range(8, 16));
+    // A long tXS leaves room for a drop while a PREA waits after an SRX
+    if (drop_mode) t.xs = 11'(int'(t.xs) + $urandom_range(60, 240));
+    t.ckesr                = 8'($urandom_range(4, 10));
+    t.cke                  = 8'($urandom_range(3, 8));
+    t.xp                   = 8'($urandom_range(4, 10));
+    t.rcd                  = 8'($urandom_range(8, 22));
+    t.ccd_l                = 8'($urandom_range(5, 8));
+    t.wtr_s                = 8'($urandom_range(2, 4));
+    t.wtr_l                = 8'($urandom_range(4, 12));
+    t.rtw                  = 8'(imax(int'(t.cl) - int'(t.cwl), 0) + 6);
+    t.rtr                  = 8'($urandom_range(1, 3));
+    c.timing               = t;
 
-    c.dfi.tphy_wrlat = 6'(int'(t.cwl) - 2);
-    c.dfi.tphy_wrdata = 4'($urandom_range(1, 4));
-    c.dfi.trddata_en = 6'(int'(t.cl) - 2);
-    c.dfi.tphy_rdlat = 7'($urandom_range(4, 20));
+    c.dfi.tphy_wrlat       = 6'(int'(t.cwl) - 2);
+    c.dfi.tphy_wrdata      = 4'($urandom_range(1, 4));
+    c.dfi.trddata_en       = 6'(int'(t.cl) - 2);
+    c.dfi.tphy_rdlat       = 7'($urandom_range(4, 20));
 
-    c.rank_hard = NumRanks'($urandom);
-    c.refresh.ref_en = 1'b1;
-    c.refresh.zq_en = ($urandom_range(3) != 0);
-    c.refresh.zq_interval = 8'($urandom_range(0, 4));
-    c.pwr.pd_en = NumRanks'($urandom);
-    c.pwr.lp_en = 1'($urandom_range(1));
+    c.rank_hard            = NumRanks'($urandom);
+    c.refresh.ref_en       = 1'b1;
+    c.refresh.zq_en        = ($urandom_range(3) != 0);
+    c.refresh.zq_interval  = 8'($urandom_range(0, 4));
+    c.pwr.pd_en            = NumRanks'($urandom);
+    c.pwr.lp_en            = 1'($urandom_range(1));
     c.pwr.lp_wakeup_cycles = 8'($urandom_range(0, 20));
+    if (drop_mode) begin
+      c.rank_hard[NumRanks-1] = 1'b0;
+      c.pwr.lp_en             = 1'b0;
+    end
     c.refresh.scrub_en = ($urandom_range(3) != 0);
     c.refresh.scrub_count = 4'($urandom_range(0, 2));
 
@@ -488,9 +522,289 @@ module tb_ref;
     if (phy_busy) fail("PHY request still open after sixteen frames");
   endtask
 
+  // ===========================================================================
+  // Drops of a PHY master request
+  // ===========================================================================
+  // Each case raises one PHY master request for the next update slot and
+  // drops it before its acknowledge at one point of the slot, or lets it be
+  // acknowledged. Three cycles after the drop at least, the request is
+  // raised again without self-refresh, and a PHY update joins it before the
+  // next slot. A dropped request counts as taken, so the next slot serves
+  // the PHY update and the one after it the PHY master. A self-refresh
+  // request that drops after the decision of the last PREA while a REF is
+  // owed is held back instead, and the next slot serves it first.
+  typedef enum int {
+    DropNone,
+    DropBeforeSlot,
+    DropInPrea,
+    DropInExit,      // while the PREA of a rank waits out tXS after its SRX
+    DropAtLastPrea,  // offset cycles after the decision of the last PREA
+    DropAfterSre,
+    DropAtGrant
+  } drop_e;
+
+  int grant_lead[2];  // cycles from the last PREA or SRE to phymstr_ack
+  int exit_drops, sre_drops, grant_drops, drop_cases;
+  int edge_drops[2][3];  // by REF owed and by cycles after the last PREA
+
+  task automatic wait_cycle(input longint target);
+    while (cycle < target) @(negedge clk);
+  endtask
+
+  function automatic bit all_prea_except(input int skip);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (r != skip && !u_check.upd_prea[r]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit any_prea();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (u_check.upd_prea[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Returns in the decision cycle of the slot's last PREA, after the
+  // arbiter's falling edge, so that a drop still counts for that cycle
+  task automatic wait_last_prea(input longint limit, output longint decided);
+    decided = -1;
+    while (cycle < limit) begin
+      @(negedge clk);
+      #0.1;
+      if (decision.valid && decision.cmd == CmdPrea && slot[NumRanks]) begin
+        decided = all_prea_except(decision.rank) ? cycle : -1;
+        if (decided >= 0) break;
+      end
+    end
+  endtask
+
+  function automatic bit entry_done(input bit sel);
+    for (int r = 0; r < NumRanks; r++) begin
+      if (sel ? !u_check.upd_sre[r] : !u_check.upd_prea[r]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Acknowledged requests are dropped after a few cycles of work. Requests
+  // still up at the end are dropped unanswered.
+  task automatic serve_phy(input longint end_at);
+    int master_left, update_left;
+    master_left = $urandom_range(0, 6);
+    update_left = $urandom_range(0, 6);
+    while ((direct_master || direct_update || phymstr_ack || phyupd_ack) && cycle < end_at) begin
+      @(negedge clk);
+      if (direct_master && phymstr_ack) begin
+        if (master_left == 0) direct_master = 1'b0;
+        else master_left--;
+      end
+      if (direct_update && phyupd_ack) begin
+        if (update_left == 0) direct_update = 1'b0;
+        else update_left--;
+      end
+    end
+    if (direct_master || direct_update) begin
+      $display("tb_ref: cycle %0d, PHY requests still up, master %0d update %0d", cycle,
+               direct_master, direct_update);
+    end
+    direct_master = 1'b0;
+    direct_update = 1'b0;
+    repeat (4) @(negedge clk);
+  endtask
+
+  task automatic drop_case(input drop_e point, input bit sel, input int offset);
+    longint start, limit, drop_at, exit_at, last, prea_at;
+    int rank, waited;
+    bit dropped, owed;
+
+    // No REF of an SRX owed, no grant high, and the soft rank out of its
+    // refresh slot
+    waited = 0;
+    while ((u_check.srx_owed_mask() != '0 || phymstr_ack || phyupd_ack || slot[NumRanks]
+            || slot[NumRanks-1]) && waited < 16 * frame) begin
+      @(negedge clk);
+      waited++;
+    end
+    if (waited >= 16 * frame) begin
+      fail("REF of an SRX still owed after sixteen frames");
+      return;
+    end
+
+    // Soft rank in its own self-refresh from well before the slot
+    rank  = NumRanks - 1;
+    start = u_check.upd_last + frame;
+    while (start - cycle < 60) start += frame;
+    limit = start + longint'(update_cycles(cfg)) + 4;
+    if (point == DropInExit) self_next[rank] = 1'b1;
+    prea_at = -1;
+    drop_cases++;
+    $display("tb_ref: cycle %0d, drop case %s, state_sel %0d, offset %0d, slot from cycle %0d",
+             cycle, point.name(), sel, offset, start);
+
+    // Rank 0 takes its PREA as late as T_close allows, so that a drop at the
+    // slot start comes well before the last PREA
+    late_prea[0] = (point == DropBeforeSlot || point == DropInPrea);
+
+    wait_cycle(start - 40);
+    direct_sel    = sel;
+    direct_master = 1'b1;
+    dropped       = 1'b1;
+    drop_at       = -1;
+
+    unique case (point)
+      DropBeforeSlot: begin
+        wait_cycle(start - 1 + offset);
+      end
+      DropInPrea: begin
+        wait_cycle(start);
+        while (!any_prea() && cycle < limit) @(negedge clk);
+        repeat (offset) @(negedge clk);
+      end
+      DropInExit: begin
+        // SRX in the first slot cycle, as the power unit places it for work
+        // that reached the rank just before the slot
+        wait_cycle(start);
+        self_next[rank] = 1'b0;
+        handoff_valid   = 1'b1;
+        handoff_rank    = rank;
+        u_check.note_srx(rank);
+        @(negedge clk);
+        handoff_valid = 1'b0;
+
+        // Offsets 0 to 3 drop before the PREA can be decided, 4 to 6 in the
+        // cycles from its decision on
+        exit_at       = start + longint'(cfg.timing.xs) / 4;
+        while (!all_prea_except(rank) && cycle < limit) @(negedge clk);
+        if (offset < 4) begin
+          last = exit_at - 1;
+          if (last > cycle) wait_cycle(cycle + (last - cycle) * offset / 3);
+          if (!u_check.upd_prea[rank] && cycle <= last) exit_drops++;
+          else
+            $display(
+                "tb_ref: cycle %0d, drop outside the tXS wait, PREA due in cycle %0d",
+                cycle,
+                exit_at
+            );
+        end else begin
+          wait_last_prea(limit, prea_at);
+          repeat (offset - 4) @(negedge clk);
+        end
+      end
+      DropAtLastPrea: begin
+        wait_cycle(start);
+        wait_last_prea(limit, prea_at);
+        repeat (offset) @(negedge clk);
+      end
+      DropAfterSre: begin
+        while (!u_check.any_sre() && cycle < limit) @(negedge clk);
+        repeat (offset) @(negedge clk);
+        if (u_check.any_sre() && !phymstr_ack) sre_drops++;
+      end
+      DropAtGrant: begin
+        while (!entry_done(sel) && cycle < limit) @(negedge clk);
+        last = sel ? u_check.last_sre : u_check.last_prea;
+        if (grant_lead[sel] > 0 && cycle < limit) begin
+          wait_cycle(last + longint'(grant_lead[sel]) + longint'(offset));
+          grant_drops++;
+        end
+      end
+      default: begin
+        dropped = 1'b0;
+        while (!phymstr_ack && cycle < limit) @(negedge clk);
+        last = sel ? u_check.last_sre : u_check.last_prea;
+        if (phymstr_ack && last >= start) grant_lead[sel] = int'(cycle - last);
+        repeat ($urandom_range(0, 6)) @(negedge clk);
+      end
+    endcase
+
+    if (dropped && phymstr_ack) dropped = 1'b0;
+    drop_at       = cycle;
+    direct_master = 1'b0;
+    if (dropped) $display("tb_ref: cycle %0d, PHY master request dropped", drop_at);
+    else $display("tb_ref: cycle %0d, PHY master request released", drop_at);
+    owed = (point == DropInExit);
+    if (dropped && prea_at >= 0 && drop_at - prea_at <= 2) edge_drops[owed][drop_at-prea_at]++;
+
+    // Raised again, acknowledged in this slot at the latest at the drop
+    wait_cycle(drop_at + 3 + $urandom_range(0, 4));
+    while (phymstr_ack) @(negedge clk);
+    direct_sel    = 1'b0;
+    direct_master = 1'b1;
+    wait_cycle(start + frame - 20);
+    direct_update = 1'b1;
+    serve_phy(start + 3 * frame);
+    late_prea = '0;
+  endtask
+
+  task automatic run_drops();
+    int waited;
+    run_frames(2);
+
+    // The first two cases time the acknowledge for the drops in its
+    // decision cycle
+    drop_case(DropNone, 1'b0, 0);
+    drop_case(DropBeforeSlot, 1'b0, 0);
+    drop_case(DropBeforeSlot, 1'b0, 1);
+    drop_case(DropInPrea, 1'b0, $urandom_range(0, 1));
+    for (int k = -3; k <= 0; k++) drop_case(DropAtGrant, 1'b0, k);
+
+    // A self-refresh request is never taken in BUILD=min
+    drop_case(DropNone, 1'b1, 0);
+    if (SelfRefresh) begin
+      drop_case(DropBeforeSlot, 1'b1, 0);
+      drop_case(DropBeforeSlot, 1'b1, 1);
+      drop_case(DropInPrea, 1'b1, $urandom_range(0, 1));
+      for (int k = 0; k < 7; k++) drop_case(DropInExit, 1'b1, k);
+      for (int k = 0; k < 3; k++) drop_case(DropAtLastPrea, 1'b1, k);
+      drop_case(DropAfterSre, 1'b1, 0);
+      drop_case(DropAfterSre, 1'b1, $urandom_range(1, 3));
+      for (int k = -3; k <= 0; k++) drop_case(DropAtGrant, 1'b1, k);
+    end
+    run_frames(2);
+
+    u_check.summary();
+    $display("tb_ref: drop cases %0d, in a tXS wait %0d, after an SRE %0d, at the grant %0d",
+             drop_cases, exit_drops, sre_drops, grant_drops);
+    if (grant_lead[0] == 0) fail("no PHY master acknowledged to time the grant");
+    if (SelfRefresh && grant_lead[1] == 0) fail("no PHY master in self-refresh acknowledged");
+    if (grant_drops == 0) fail("no drop timed to the grant");
+    if (SelfRefresh && exit_drops == 0) fail("no drop while a PREA waited out tXS");
+    if (SelfRefresh && sre_drops == 0) fail("no drop after an SRE");
+    for (int owed = 0; owed < 2; owed++) begin
+      $display("tb_ref: drops 0, 1 and 2 cycles after the last PREA, REF owed %0d: %0d %0d %0d",
+               owed, edge_drops[owed][0], edge_drops[owed][1], edge_drops[owed][2]);
+      for (int k = 0; k < 3; k++) begin
+        if (SelfRefresh && edge_drops[owed][k] == 0)
+          fail($sformatf("no drop %0d cycles after the last PREA, REF owed %0d", k, owed));
+      end
+    end
+    if (SelfRefresh && u_check.early_drops == 0)
+      fail("no self-refresh request dropped by the decision of the last PREA");
+    if (u_check.deferred_slots == 0) fail("no PHY master waited behind a PHY update");
+    if (u_check.master_drops == 0) fail("no PHY master request dropped before its grant");
+  endtask
+
+  // ===========================================================================
+  // Verdict
+  // ===========================================================================
+  task automatic finish_run();
+    if (ref_fail_pkg::failures != 0) begin
+      $display("tb_ref: %0d design assertions failed", ref_fail_pkg::failures);
+    end
+    if (ref_fail_pkg::failures == 0 && ref_fail_pkg::errors == 0) begin
+      $display("TEST PASSED");
+    end else begin
+      $display("TEST FAILED");
+      $fatal(1, "tb_ref: %0d errors, %0d assertion failures", ref_fail_pkg::errors,
+             ref_fail_pkg::failures);
+    end
+    $finish;
+  endtask
+
   initial begin
     if (!$value$plusargs("SEED=%d", seed)) seed = 1;
     void'($urandom(seed));
+    drop_mode     = (seed >= 1000 && seed < 2000);
 
     cfg           = random_cfg();
     frame         = frame_cycles(cfg);
@@ -505,8 +819,13 @@ module tb_ref;
     ref_drop_on   = 1'b0;
     xsdll_direct  = '0;
     late_pct      = 40;
-    update_on     = 1'b1;
-    master_on     = 1'b1;
+    update_on     = !drop_mode;
+    master_on     = !drop_mode;
+    phy_direct    = drop_mode;
+    direct_master = 1'b0;
+    direct_sel    = 1'b0;
+    direct_update = 1'b0;
+    late_prea     = '0;
     master_sel    = SelRandom;
     gap_max       = 2 * frame;
     timeout       = SelfRefresh ? 12 * frame : 3 * frame;
@@ -524,6 +843,11 @@ module tb_ref;
 
     repeat (5) @(posedge clk);
     rst_n = 1'b1;
+
+    if (drop_mode) begin
+      run_drops();
+      finish_run();
+    end
 
     // Every rank leaves self-refresh right after reset, as after the init
     // player's training handoff in self-refresh. A PHY master in self-refresh
@@ -748,17 +1072,7 @@ module tb_ref;
     if (!scrub_on(cfg) && scrub_windows != 0) fail("scrub phase without scrubbing enabled");
     if (u_check.lp_delayed == 0 && cfg.pwr.lp_en) fail("no update grant delayed by DFI low power");
 
-    if (ref_fail_pkg::failures != 0) begin
-      $display("tb_ref: %0d design assertions failed", ref_fail_pkg::failures);
-    end
-    if (ref_fail_pkg::failures == 0 && ref_fail_pkg::errors == 0) begin
-      $display("TEST PASSED");
-    end else begin
-      $display("TEST FAILED");
-      $fatal(1, "tb_ref: %0d errors, %0d assertion failures", ref_fail_pkg::errors,
-             ref_fail_pkg::failures);
-    end
-    $finish;
+    finish_run();
   end
 
 endmodule
