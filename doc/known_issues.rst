@@ -58,6 +58,14 @@ The table lists the tests that fail on this version.
        put failing paths into the intake of vd_soft. Of the second, only
        the BUILD=min PRE/ACT look-ahead and the write line placement in the
        AXI port were kept.
+   * - ``unit_pwr`` seed 415, full build
+     - The refresh stub of the power unit's bench opens a scrub phase on
+       rank 1 after completing its PREA without a command, while the rank is
+       in its own self-refresh. Section 14.2 gives such a rank no scrub
+       phase, and the refresh unit of the design opens none. An SRX that the
+       rank had chosen before the slot is then decided inside the phase, and
+       the bench's check of commands in a scrub phase fails (``make test
+       TEST=unit_pwr SEED=415``). The stub is at fault, not the RTL.
    * - ``soft_serve`` (``make formal-induction``)
      - The service lemma of the wait proof with rank 3 soft fails its
        induction step at k 22, and its base case holds to depth 22. The
