@@ -233,22 +233,22 @@ failing test shows.
        ``unit_soft`` in both builds.
    * - Timing margin
      - ``make synth`` of the eight-port controller, with 50 ps of clock
-       uncertainty, meets 2.5 ns with 21.9 ps to spare at ideal clocks and
-       28.6 ps by its placement estimate. The paths from the copies of the
+       uncertainty, meets 2.5 ns with 22.0 ps to spare at ideal clocks and
+       4.4 ps by its placement estimate. The paths from the copies of the
        issue register, whose bits load every soft pool entry, the bank table
        and the candidate filter, into the registered CAS candidates, and the
        PRE/ACT slot paths of vd_arb, have the least margin. Synthesis
        buffers these nets differently after small changes of the RTL around
        them: the previous RTL with the port delays on virtual clocks gave
        -146.1 ps at ideal clocks, and the four-port build of this revision
-       gives -55.5 ps at ideal clocks (+20.4 ps by the estimate) before
+       gives -85.3 ps at ideal clocks (+30.8 ps by the estimate) before
        layout repairs it. Such a change can make the target fail again.
    * - Hold buffering
      - The 50 ps of hold uncertainty asks for padding on nearly every path
-       between registers. In ``make pnr`` 91,691 endpoints missed hold after
+       between registers. In ``make pnr`` 93,836 endpoints missed hold after
        clock tree synthesis, and repair stopped at its buffer limit
-       (127,209 buffers) with hold met but for under 1 ps, then added
-       27,045 buffers after global routing. The hold buffers make up about
+       (127,011 buffers) with hold met but for under 1 ps, then added
+       28,450 buffers after global routing. The hold buffers make up about
        a fifth of the cells of the layout.
    * - Equivalence guard
      - The equivalence check of ``make pnr`` runs with its guard against
