@@ -31,6 +31,9 @@ module vd_maint_monitor
   localparam int LpGrantAck = 4;  // last acknowledge cycle to a grant
   localparam int MaxReport = 20;
   localparam int MaintGap = 3;  // maintenance decision to the next of its rank, cycles
+  localparam int GrantLate = 2;  // last cycle after a drop in which a grant may rise
+  localparam int SreCut = 2;  // latest drop before the last PREA that lets SREs out, cycles
+  localparam int SreAfterDrop = 5;  // latest SRE of a dropped request after the drop, cycles
 
   typedef struct {
     int              kind;
@@ -45,6 +48,13 @@ module vd_maint_monitor
     longint unsigned rise;
     longint unsigned fall;
   } span_t;
+
+  // Request at a PHY port, with dfi_phymstr_state_sel as it rose
+  typedef struct {
+    longint unsigned rise;
+    longint unsigned fall;          // first cycle low, 0 while high
+    bit              self_refresh;
+  } req_span_t;
 
   // Configurations of the frame, each with the cycles of the commit that
   // copied it
@@ -122,13 +132,14 @@ module vd_maint_monitor
   longint unsigned phymstr_low_since;
   logic phyupd_req_q;
   logic phymstr_req_q;
-  logic phyupd_req_q2;
-  logic phymstr_req_q2;
   bit ctrl_ack_seen;
   bit ctrl_ack_fell;
   longint unsigned ctrl_ack_low_since;
 
-  span_t mstr_req_spans[$];
+  req_span_t mstr_req_spans[$];
+  req_span_t upd_req_spans[$];
+  longint unsigned mstr_sr_last;  // last cycle with a self-refresh PHY master request
+  bit mstr_sr_seen;
 
   // DFI low power
   span_t lp_spans[$];
@@ -186,14 +197,14 @@ module vd_maint_monitor
     grants.delete();
     lp_spans.delete();
     mstr_req_spans.delete();
+    upd_req_spans.delete();
+    mstr_sr_seen = 1'b0;
     foreach (open_grant[k]) open_grant[k] = -1;
     foreach (grant_q[k]) grant_q[k] = 1'b0;
     command_seen        = 1'b0;
     lowpower_entry_seen = 1'b0;
     phyupd_req_q        = 1'b0;
     phymstr_req_q       = 1'b0;
-    phyupd_req_q2       = 1'b0;
-    phymstr_req_q2      = 1'b0;
     phyupd_low_since    = 0;
     phymstr_low_since   = 0;
     ctrl_ack_seen       = 1'b0;
@@ -602,6 +613,10 @@ module vd_maint_monitor
       CmdSre: begin
         bit requested;
         requested = phy_i.phymstr_req && phy_i.phymstr_state_sel;
+
+        // SREs of a dropped request reach the DFI up to five cycles after
+        // the drop. The frame check places them against the slot's PREAs.
+        if (mstr_sr_seen && cycle <= mstr_sr_last + 1 + SreAfterDrop) requested = 1'b1;
         if (soft_rank && (cfg.pwr.sr_req[rank] || cfg.pwr.sr_en[rank] || alt.pwr.sr_req[rank]
                           || alt.pwr.sr_en[rank])) begin
           requested = 1'b1;
@@ -643,6 +658,15 @@ module vd_maint_monitor
   // ===========================================================================
   // Update grants and DFI low power, every cycle
   // ===========================================================================
+  // An acknowledge rises two cycles after its request first rose at the
+  // earliest, and may still rise in the two cycles after the request drops.
+  // The spans hold the requests up to the previous cycle.
+  function automatic bit ack_may_rise(input req_span_t spans[$]);
+    if (spans.size() == 0) return 1'b0;
+    if (spans[$].rise + 2 > cycle) return 1'b0;
+    return spans[$].fall == 0 || cycle <= spans[$].fall + GrantLate;
+  endfunction
+
   function automatic void check_grants(bit command_now, bit had_before, longint unsigned previous);
     /*verilator no_inline_task*/
     logic [2:0] high;
@@ -678,10 +702,10 @@ module vd_maint_monitor
                cycle - lp_ack_last
                ));
         end
-        if (k == GrantPhyUpd && !(phyupd_req_q && phyupd_req_q2)) begin
+        if (k == GrantPhyUpd && !ack_may_rise(upd_req_spans)) begin
           fail("phyupd_ack rises without a PHY update request");
         end
-        if (k == GrantPhyMstr && !(phymstr_req_q && phymstr_req_q2)) begin
+        if (k == GrantPhyMstr && !ack_may_rise(mstr_req_spans)) begin
           fail("phymstr_ack rises without a PHY master request");
         end
         if (k == GrantPhyMstr) begin
@@ -719,12 +743,22 @@ module vd_maint_monitor
     end
 
     // Requests and acknowledges at the ports
-    if (!phy_i.phyupd_req && phyupd_req_q) phyupd_low_since = cycle;
+    if (!phy_i.phyupd_req && phyupd_req_q) begin
+      phyupd_low_since      = cycle;
+      upd_req_spans[$].fall = cycle;
+    end
+    if (phy_i.phyupd_req && !phyupd_req_q) upd_req_spans.push_back('{cycle, 0, 1'b0});
     if (!phy_i.phymstr_req && phymstr_req_q) begin
       phymstr_low_since      = cycle;
       mstr_req_spans[$].fall = cycle;
     end
-    if (phy_i.phymstr_req && !phymstr_req_q) mstr_req_spans.push_back('{cycle, 0});
+    if (phy_i.phymstr_req && !phymstr_req_q) begin
+      mstr_req_spans.push_back('{cycle, 0, phy_i.phymstr_state_sel});
+    end
+    if (phy_i.phymstr_req && phy_i.phymstr_state_sel) begin
+      mstr_sr_last = cycle;
+      mstr_sr_seen = 1'b1;
+    end
     if (dfi_i.phyupd_ack && !phy_i.phyupd_req && !phyupd_req_q
         && cycle >= phyupd_low_since + GrantDrop && phyupd_low_since != 0) begin
       fail("phyupd_ack held more than 3 cycles after the PHY dropped its request");
@@ -733,10 +767,8 @@ module vd_maint_monitor
         && cycle >= phymstr_low_since + GrantDrop && phymstr_low_since != 0) begin
       fail("phymstr_ack held more than 3 cycles after the PHY dropped its request");
     end
-    phyupd_req_q2  = phyupd_req_q;
-    phymstr_req_q2 = phymstr_req_q;
-    phyupd_req_q   = phy_i.phyupd_req;
-    phymstr_req_q  = phy_i.phymstr_req;
+    phyupd_req_q  = phy_i.phyupd_req;
+    phymstr_req_q = phy_i.phymstr_req;
 
     if (dfi_i.ctrlupd_req) begin
       if (phy_i.ctrlupd_ack) ctrl_ack_seen = 1'b1;
@@ -937,6 +969,62 @@ module vd_maint_monitor
     return 1'b0;
   endfunction
 
+  // Index of the request span that covers a cycle, or -1
+  function automatic int span_at(input req_span_t spans[$], longint at);
+    for (int i = spans.size() - 1; i >= 0; i--) begin
+      if (longint'(spans[i].rise) <= at && (spans[i].fall == 0 || longint'(spans[i].fall) > at)) begin
+        return i;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Last PREA of any rank in cycles [lo, hi], or -1
+  function automatic longint last_prea_in(longint lo, longint hi);
+    longint last;
+    last = -1;
+    for (int r = 0; r < NumRanks; r++) begin
+      int i;
+      i = lower_index(r, int'(CmdPrea), hi + 1) - 1;
+      if (i >= 0 && longint'(events[r][int'(CmdPrea)][i]) >= lo
+          && longint'(events[r][int'(CmdPrea)][i]) > last) begin
+        last = longint'(events[r][int'(CmdPrea)][i]);
+      end
+    end
+    return last;
+  endfunction
+
+  // The update slot of window start w took a PHY master request: it
+  // acknowledged one, or the request it took dropped before the slot's
+  // first grant and either had no self-refresh, dropped SreCut + 1 or more
+  // cycles before the last PREA or put a rank into self-refresh. A request
+  // that stays high without an acknowledge, or a later self-refresh drop
+  // without SRE, may have waited for a REF and is left out.
+  function automatic bit master_taken(longint w, longint update);
+    longint first_rise;
+    longint drop_at;
+    longint entry_end;
+    longint prea_at;
+    int     k;
+    if (w <= longint'(ready_cycle)) return 1'b0;
+    first_rise = -1;
+    foreach (grants[i]) begin
+      if (longint'(grants[i].rise) < w || longint'(grants[i].rise) > w + update) continue;
+      if (grants[i].kind == GrantPhyMstr) return 1'b1;
+      if (first_rise < 0) first_rise = longint'(grants[i].rise);
+    end
+    k = span_at(mstr_req_spans, w - 1);
+    if (k < 0 || mstr_req_spans[k].fall == 0) return 1'b0;
+    drop_at = longint'(mstr_req_spans[k].fall);
+    if (drop_at > w + update || (first_rise >= 0 && drop_at > first_rise)) return 1'b0;
+    if (!mstr_req_spans[k].self_refresh) return 1'b1;
+    entry_end = (first_rise >= 0) ? first_rise : w + update + 3;
+    prea_at   = last_prea_in(w + 4, entry_end);
+    if (prea_at >= 0 && drop_at + SreCut < prea_at) return 1'b1;
+    for (int r = 0; r < NumRanks; r++) if (count_in(r, CmdSre, w + 4, entry_end) != 0) return 1'b1;
+    return 1'b0;
+  endfunction
+
   // Position of a cycle within its frame, for window-relative checks
   function automatic longint frame_pos(longint at, longint origin, longint frame);
     longint d;
@@ -1102,13 +1190,21 @@ module vd_maint_monitor
       longint mstr_rise;
       longint mstr_fall;
       bit     mstr_sr;
-      served    = 0;
-      order     = 3;  // PHY master, PHY update, controller update
-      hold_end  = w + update + 3;
-      mstr_rise = -1;
-      mstr_fall = -1;
-      mstr_sr   = 1'b0;
-      where     = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
+      longint first_rise;
+      longint upd_rise;
+      int     mstr_span;
+      int     upd_span;
+      bit     dropped_sr;
+      served     = 0;
+      first_rise = -1;
+      upd_rise   = -1;
+      dropped_sr = 1'b0;
+      order      = 3;  // PHY master, PHY update, controller update
+      hold_end   = w + update + 3;
+      mstr_rise  = -1;
+      mstr_fall  = -1;
+      mstr_sr    = 1'b0;
+      where      = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
       foreach (grants[i]) begin
         longint rise;
         longint fall;
@@ -1117,6 +1213,8 @@ module vd_maint_monitor
         fall = (grants[i].fall == 0) ? upto : longint'(grants[i].fall);
         if (rise < w || rise > w + update) continue;
         served++;
+        if (first_rise < 0) first_rise = rise;
+        if (grants[i].kind == GrantPhyUpd && upd_rise < 0) upd_rise = rise;
         if (rise < w + drain + 3 || fall > w + update) begin
           bad++;
           if (verbose)
@@ -1164,9 +1262,88 @@ module vd_maint_monitor
             fail($sformatf("%s: grant %0d after a self-refresh PHY master", where, grants[i].kind));
         end
       end
-      if (served == 0) begin
+
+      // A self-refresh PHY master request that drops before its
+      // acknowledge gets no SRE when it drops more than SreCut cycles
+      // before the last PREA, and none later than five cycles after the
+      // drop. Ranks that did enter take SRX, and the slot then runs to its
+      // full length without a grant.
+      mstr_span = span_at(mstr_req_spans, w - 1);
+      if (mstr_span >= 0 && mstr_rise < 0 && mstr_req_spans[mstr_span].fall != 0
+          && longint'(mstr_req_spans[mstr_span].fall) <= w + update) begin
+        longint drop_at;
+        longint entry_end;
+        drop_at   = longint'(mstr_req_spans[mstr_span].fall);
+        entry_end = (first_rise >= 0) ? first_rise : w + update + 3;
+        for (int r = 0; r < NumRanks; r++) begin
+          for (
+              int i = lower_index(r, int'(CmdSre), w + 4);
+              i < events[r][int'(CmdSre)].size()
+              && longint'(events[r][int'(CmdSre)][i]) <= entry_end;
+              i++
+          ) begin
+            longint sre_at;
+            longint prea_at;
+            sre_at     = longint'(events[r][int'(CmdSre)][i]);
+            prea_at    = last_prea_in(w + 4, sre_at);
+            dropped_sr = 1'b1;
+            if (!mstr_req_spans[mstr_span].self_refresh || prea_at < 0
+                || drop_at + SreCut < prea_at || sre_at > drop_at + SreAfterDrop) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: SRE of rank %0d in cycle %0d, the PHY master request dropped in cycle %0d and the last PREA was in cycle %0d",
+                     where,
+                     r,
+                     sre_at,
+                     drop_at,
+                     prea_at
+                     ));
+            end
+            if (count_in(r, CmdSrx, sre_at + 1, w + update + 3) == 0) begin
+              bad++;
+              if (verbose)
+                fail($sformatf(
+                     "%s: no SRX of rank %0d after its SRE in cycle %0d for a dropped request",
+                     where,
+                     r,
+                     sre_at
+                     ));
+            end
+          end
+        end
+        if (dropped_sr && first_rise >= 0) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: grant in cycle %0d after SREs for a dropped PHY master request",
+                 where,
+                 first_rise
+                 ));
+        end
+      end
+      if (served == 0 && !dropped_sr) begin
         bad++;
         if (verbose) fail($sformatf("%s granted nothing", where));
+      end
+
+      // After a slot that took a PHY master request, a PHY update that is
+      // also asked for at w - 1 goes first and the PHY master waits
+      upd_span = span_at(upd_req_spans, w - 1);
+      if (mstr_span >= 0 && upd_span >= 0 && master_taken(w - 8 * frame_window(c), update)) begin
+        if (mstr_rise >= 0) begin
+          bad++;
+          if (verbose)
+            fail($sformatf(
+                 "%s: PHY master served ahead of the PHY update after a slot that took one", where
+                 ));
+        end
+        if (upd_rise < 0 && (upd_req_spans[upd_span].fall == 0
+                             || longint'(upd_req_spans[upd_span].fall) > w + drain + 3)) begin
+          bad++;
+          if (verbose)
+            fail($sformatf("%s: no PHY update after a slot that took a PHY master", where));
+        end
       end
       for (int r = 0; r < NumRanks; r++) begin
         if (normal_in(r, w + 4, hold_end) != 0) begin

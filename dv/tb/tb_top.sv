@@ -263,6 +263,7 @@ module tb_top;
   `include "vd_tests.svh"
   `include "vd_maint_tests.svh"
   `include "vd_soft_tests.svh"
+  `include "vd_master_tests.svh"
   `include "vd_scrub_tests.svh"
   `include "vd_bound_tests.svh"
   `include "vd_review_tests.svh"

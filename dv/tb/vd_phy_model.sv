@@ -25,6 +25,7 @@ module vd_phy_model
   localparam int unsigned MinReadDelay = NumPhases;
   localparam int unsigned DefReadDelay = 8;
   localparam int unsigned AckTimeout = 100_000;
+  localparam longint DropWatch = 8;
   localparam longint DqHistory = 64;
   localparam int unsigned OdtNck = 6;
 
@@ -316,6 +317,58 @@ module vd_phy_model
     if (dfi_i.phymstr_ack) begin
       $error("%m: phymstr_ack held after the request dropped");
       vd_bench_pkg::errors++;
+    end
+  endtask
+
+  // Cycles are those of edge_count, which counts like the testbench. The
+  // request is high from cycle raise_at and low from cycle drop_at, whether
+  // or not the acknowledge came. It stays low while the acknowledge is
+  // watched up to DropWatch cycles after the drop: an acknowledge may still
+  // rise in the two cycles after the drop, and none is high from the third
+  // on.
+  task automatic drop_phy_master(input ranks_t cs_state, input logic state_sel, input kind_t kind,
+                                 input longint raise_at, input longint drop_at, output bit acked,
+                                 output longint ack_rise);
+    longint last_high;
+    acked     = 1'b0;
+    ack_rise  = -1;
+    last_high = -1;
+    if (drop_at <= raise_at) begin
+      $error("%m: drop in cycle %0d is not after the rise in cycle %0d", drop_at, raise_at);
+      vd_bench_pkg::errors++;
+      return;
+    end
+
+    // Inputs are driven from the next edge on, acknowledges sampled mid-cycle
+    @(negedge clk_i);
+    while (edge_count < raise_at - 1) @(negedge clk_i);
+    if (edge_count != raise_at - 1) begin
+      $error("%m: PHY master request for cycle %0d raised in cycle %0d", raise_at, edge_count + 1);
+      vd_bench_pkg::errors++;
+    end
+    phymstr_cs_state  = cs_state;
+    phymstr_state_sel = state_sel;
+    phymstr_type      = kind;
+    phymstr_req       = 1'b1;
+
+    while (edge_count < drop_at + DropWatch) begin
+      @(negedge clk_i);
+      if (edge_count == drop_at - 1) phymstr_req = 1'b0;
+      if (dfi_i.phymstr_ack !== 1'b1) continue;
+      if (!acked) ack_rise = edge_count;
+      acked     = 1'b1;
+      last_high = edge_count;
+      if (edge_count >= drop_at + 3) begin
+        $error("%m: phymstr_ack high in cycle %0d, %0d cycles after the request dropped",
+               edge_count, edge_count - drop_at);
+        vd_bench_pkg::errors++;
+      end
+    end
+    if (acked) begin
+      $display("%m: phymstr_ack in cycles %0d to %0d, request high in cycles %0d to %0d", ack_rise,
+               last_high, raise_at, drop_at - 1);
+    end else begin
+      $display("%m: no phymstr_ack, request high in cycles %0d to %0d", raise_at, drop_at - 1);
     end
   endtask
 

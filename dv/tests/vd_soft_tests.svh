@@ -8,25 +8,27 @@
 task automatic soft_tests(input string name, output bit found);
   found = 1'b1;
   case (name)
-    "soft_random":         test_soft_random("h3s1");
-    "soft_random_s2":      test_soft_random("s2");
-    "soft_random_h2s2":    test_soft_random("h2s2");
-    "soft_same_line":      test_soft_same_line();
-    "soft_partial_hold":   test_soft_partial_hold();
-    "soft_id_order":       test_soft_id_order();
-    "soft_back_to_back":   test_soft_back_to_back();
-    "soft_age_cap":        test_soft_age_cap();
-    "qos_aging":           test_qos_aging();
-    "soft_self_refresh":   test_soft_self_refresh();
-    "sr_ref_busy":         test_sr_ref_busy();
-    "sr_ref_race":         test_sr_ref_race();
-    "sr_phymstr_wait":     test_sr_phymstr_wait("h3s1");
-    "sr_phymstr_wait_s2":  test_sr_phymstr_wait("s2");
-    "target1_soft_sat":    test_target1_soft_sat();
-    "target3_idle":        test_target3_idle();
-    "target4_stream":      test_target4_stream();
-    "ecc_double_soft_sat": test_ecc_double_soft_sat();
-    default:               found = 1'b0;
+    "soft_random":           test_soft_random("h3s1");
+    "soft_random_s2":        test_soft_random("s2");
+    "soft_random_h2s2":      test_soft_random("h2s2");
+    "soft_same_line":        test_soft_same_line();
+    "soft_partial_hold":     test_soft_partial_hold();
+    "soft_id_order":         test_soft_id_order();
+    "soft_back_to_back":     test_soft_back_to_back();
+    "soft_age_cap":          test_soft_age_cap();
+    "qos_aging":             test_qos_aging();
+    "soft_self_refresh":     test_soft_self_refresh();
+    "sr_ref_busy":           test_sr_ref_busy();
+    "sr_ref_race":           test_sr_ref_race();
+    "sr_phymstr_wait":       test_sr_phymstr_wait("h3s1");
+    "sr_phymstr_wait_s2":    test_sr_phymstr_wait("s2");
+    "phymstr_drop_ref_wait": test_phymstr_drop_ref_wait();
+    "phymstr_drop_points":   test_phymstr_drop_points();
+    "target1_soft_sat":      test_target1_soft_sat();
+    "target3_idle":          test_target3_idle();
+    "target4_stream":        test_target4_stream();
+    "ecc_double_soft_sat":   test_ecc_double_soft_sat();
+    default:                 found = 1'b0;
   endcase
 endtask
 
