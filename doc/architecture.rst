@@ -390,6 +390,9 @@ PHY master request for self-refresh at the update slot's start and again
 before its SRE. While such a request is held back, vd_ref raises
 self_block_o, and vd_pwr takes the soft ranks out of their own self-refresh
 and keeps them out until the PHY drops the request.
+vd_ref_upd acts on a PHY master request only while its registered request
+has stayed high since the slot took it. Once the request is seen low, no
+further SRE, grant or hold is decided for it.
 
 The patrol scrubber, vd_dp_scrub, is started by vd_ref_slot once the slot's
 PREA is decided and works while the rank is held. It offers its own ACT, read,

@@ -1413,8 +1413,9 @@ sr_phymstr_wait, sr_phymstr_wait_s2 and bound_update_slot pass. Cases 2 and
 lists gaps in the checks. The fixes of cases 2 and 3 were tried in a scratch
 copy, where the directed cases, 11 unit_ref seeds, update_slot and
 sr_phymstr_wait pass. Cases 3 and 8 are closed in the specification. The
-RTL fix of case 2 and the checks of case 9 are not in this version, and
-``doc/known_issues.rst`` lists both.
+fault of case 2 and the gaps of case 9 are closed by the change of section
+16, which also changes the drops before the SRE that cases 2, 5, 6 and 8
+describe.
 
 .. list-table:: PHY master drop review
    :header-rows: 1
@@ -1450,8 +1451,8 @@ RTL fix of case 2 and the checks of case 9 are not in this version, and
        blocks soft self-refresh entry for that cycle, and the request does
        not count as taken. Proposed fix: in that branch set held_d to
        master_q && pm_req_q && pm_sr_q and master_last_d to
-       !(master_q && pm_req_q). Not in this version, listed in the known
-       issues. The other cases hold. A drop before the SRE
+       !(master_q && pm_req_q). Fixed in section 16 by acting only on a
+       live request. The other cases hold. A drop before the SRE
        still takes the SRE, a drop after it goes from the drain step to SRX,
        and a drop in the grant cycle gives the one-cycle acknowledge, then
        SRX. The slot then runs to its full length.
@@ -1551,6 +1552,141 @@ RTL fix of case 2 and the checks of case 9 are not in this version, and
        fix: accept a slot without a grant only when the request fell before
        any acknowledge, add a checker rule and cover points for the drop
        paths, align the top-level monitor with section 14.3, and add a
-       unit_ref phase with a short PHY timeout in the full build. Not in
-       this version, listed in the known issues.
+       unit_ref phase with a short PHY timeout in the full build. Closed in
+       section 16 by directed drops in both benches instead of the short
+       timeout.
      - unit_ref full with the short timeout, in a scratch copy of the bench
+
+16 Update slot acting on a live PHY master request
+==================================================
+
+The update sequencer acts on a PHY master request only while it is live,
+that is while the registered request has stayed high since the slot took
+it. A self-refresh request that is gone by the time every PREA of the slot
+is decided gets no SRE and sets no hold of soft self-refresh entry, and it
+keeps its place as taken in the order of the next slot. A drop while SRE
+requests are out withdraws them, and the slot leaves through SRX as at a
+late cut. Section 14.3 of the interface specification gives the rule at the
+DFI. The change was reviewed before it landed by working the cases below
+through the RTL, and by a directed top-level test in a scratch copy of the
+testbench that drops the request at every cycle from w - 2 to w + 29 and
+across the tXS wait of a rank that left self-refresh in the slot. The listed
+runs of update_slot, pd_slot, self_refresh, soft_self_refresh, sr_ref_race,
+sr_phymstr_wait, sr_phymstr_wait_s2, bound_update_slot and unit_ref passed,
+and unit_ref ran at 40 full and 4 min seeds with a PHY timeout of half a
+frame, which drops 10 to 19 requests a seed. On the changed RTL, 781 runs
+of the maintenance tests at seeds 130 to 140 failed only in the 44 runs of
+the listed target 3 misses, and unit_ref with its final checker passed at
+directed seeds 1000 to 1059 and at seeds 1 to 60 in both builds. P
+below is the DFI cycle of the last PREA of the slot and c the first cycle in
+which dfi_phymstr_req is low.
+
+.. list-table:: Live PHY master review
+   :header-rows: 1
+   :widths: 4 30 8 32 26
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix or reason
+     - Covered by
+   * - 1
+     - A self-refresh request dropped at w + 9 while the PREA of a rank
+       waits out tXS after an SRX in the first cycles of the slot, with the
+       REF of that SRX owed.
+     - none
+     - Holds. No SRE, no hold and no assertion. The PREA of the rank is at
+       w + 146 and the controller update follows at w + 150. The request
+       counts as taken, so a PHY update pending at the next slot goes first.
+       Drops up to P - 3 behave the same. With c at P - 2 or later the
+       request is still high at the second REF check, so it waits for the
+       REF, the hold is high for c - P + 3 cycles and the request is not
+       taken.
+     - phymstr_drop_ref_wait seeds 1 and 2, unit_ref seeds 1001 to
+       1003 (four drops in the tXS wait each), scratch test
+   * - 2
+     - Drops before the slot, during PREA, at the acknowledge of the last
+       PREA and one cycle later, during SRE, after all SREs, in the grant
+       decision cycle and in the first grant cycle.
+     - none
+     - Holds. A request low at w - 1 is not taken. With c from w to P - 3
+       every rank gets its PREA, no SRE follows and the controller update
+       rises at w + 17, as in a slot without a PHY master. With c from
+       P - 2 to P + 1 the slot issues 1 to 4 SREs, grants nothing and runs
+       to w + U. A drop in the decision cycle or the first grant cycle gives
+       an acknowledge that rises in c + 2 or c + 1 and falls in c + 3, then
+       SRX and no further grant.
+     - phymstr_drop_points (full and min), unit_ref seeds 1001 to 1003
+       and 1001 min, scratch test (c from w - 2 to w + 29)
+   * - 3
+     - A withdrawn SRE request acknowledged one or two cycles after the
+       withdrawal, the SRX ranks, the grant spacing and tXS.
+     - none
+     - Holds. The last SRE is decided in c + 2 and is on the DFI in c + 5.
+       UpdSrx waits for both late acknowledges, so SRX goes to exactly the
+       ranks that took an SRE. No command is on the DFI under a grant, and
+       the slot still ends after tXS.
+     - phymstr_drop_points, unit_ref seeds 1001 to 1003, maintenance
+       monitor, unit_ref with the short timeout
+   * - 4
+     - The order of the next slot and the hold of soft self-refresh entry in
+       every branch.
+     - none
+     - Holds. A request low before the slot is not taken. One dropped before
+       or after its SRE, or raised again, is taken. One that waits for a REF
+       is not. The hold follows only a live request (a_held_on_request).
+     - phymstr_drop_ref_wait (next slot), unit_ref seeds 1001 to 1003
+       (order and hold checks), a_held_on_request
+   * - 5
+     - The new assertion a_sre_on_request, the wider a_request_held and the
+       two new cover points.
+     - low
+     - a_sre_on_request holds by construction and fires in every
+       self-refresh PHY master slot, so it is not vacuous. a_request_held
+       exempts only the withdrawal of SRE requests after a drop. The cover
+       points need a drop in the full build, which the listed drop tests
+       give.
+     - unit_ref seed 1001 in ``make coverage`` (both cover points hit)
+   * - 6
+     - The unit checker of vd_ref and the top-level monitor against the
+       withdrawal.
+     - medium
+     - Both failed legal cases. The unit checker failed withdrawn SRE
+       requests ("withdrawn early"), and the monitor failed SREs in c to
+       c + 5, slots that granted nothing after a drop, and the acknowledge
+       rises in c + 1 and c + 2. Both now follow section 14.3.
+     - unit_ref seeds 1001 to 1003, phymstr_drop_points
+   * - 7
+     - The sentence of section 14.3 on a dropped request.
+     - medium
+     - Not exact. It promised the PHY update and the controller update after
+       every drop and gave no boundary at the DFI. Rewritten with P - 3 and
+       c + 5.
+     - Review of the text against the directed runs
+   * - 8
+     - BUILD=min, a re-raise at c + 3 (and an early one at c + 1), and a
+       reset in the middle of a slot.
+     - none
+     - Holds. BUILD=min never takes a self-refresh request, and its other
+       requests are unchanged. A re-raise never brings back an SRE or a
+       grant in the same slot, because master_q clears on any low cycle.
+       The change adds no register, so a reset acts as before (by reading
+       the RTL only).
+     - phymstr_drop_points and unit_ref seed 1001 in BUILD=min, scratch
+       test (raised again in c + 1 and c + 3)
+   * - 9
+     - The hold of soft self-refresh entry after a drop, seen at the unit's
+       ports.
+     - none
+     - The request is registered at the input and the hold is registered
+       from it, so the hold is still high in c + 1 and low from c + 2. This
+       is what a_held_on_request allows. Section 14.5 now gives c + 2.
+     - unit_ref seeds 1001 to 1003 (hold check)
+   * - 10
+     - What the top-level monitor cannot decide after a drop.
+     - low
+     - It leaves out of its order check a self-refresh request that drops
+       at P - 2 or later without an SRE, because such a request may have
+       waited for a REF, and it skips the SRE rule when no PREA of the slot
+       is on the DFI, where P is not defined. Listed in the known issues.
+     - The unit checker, which sees the REF wait, checks both cases

@@ -262,25 +262,14 @@ failing test shows.
        mode gave no proof on an earlier four-port netlist, and with the
        resets named it ended without an answer after 2,400 s on the routed
        four-port netlist of the previous layout (``tools/README.rst``).
-   * - PHY master request dropped during a REF wait
-     - A self-refresh PHY master request that the PHY drops before every
-       PREA of the update slot is decided, while a rank starts to owe a REF,
-       sets the slot's hold of soft self-refresh entry for one cycle with the
-       request low, which fails the assertion ``a_held_on_request``, and the
-       request does not count as taken for the next slot. It needs a PHY
-       that withdraws an unacknowledged request, which the top-level PHY
-       model never does. The fix (the REF wait branch of vd_ref_upd takes
-       the hold and the order from the live request) is not in this version
-       (``doc/design_review.rst`` section 15, case 2).
    * - Checks of a dropped PHY master request
-     - The unit checker of vd_ref accepts every update slot with an SRE and
-       no grant, so a grant skipped for a request that stayed high would
-       pass, and no check fails a grant of a request raised again in the
-       slot. The top-level monitor requires the request high in the two
-       cycles before the acknowledge rises, which the rises in c + 1 and
-       c + 2 of section 14.3 break, but the PHY model never drops a request
-       early. No listed test reaches a dropped self-refresh request
-       (``doc/design_review.rst`` section 15, case 9).
+     - The top-level monitor leaves out of its order check a self-refresh
+       request that drops at P - 2 or later without an SRE (section 14.3),
+       because it cannot see whether the request waited for a REF, and it
+       skips the SRE rule in a slot that has no PREA on the DFI. The unit
+       checker of vd_ref checks both. No listed run reaches a self-refresh
+       drop at P - 2 or later in which every SRE would come after c + 5
+       (``doc/design_review.rst`` section 16, case 10).
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.
