@@ -2604,7 +2604,10 @@ first cycle in which dfi_phymstr_req is low at the DFI and P the cycle in
 which the last PREA of the slot is on the DFI. A request without
 self-refresh, and a self-refresh request with c no later than P - 3, gets no
 SRE and does not wait for a REF, and the slot goes on to the PHY update and
-the controller update. A self-refresh request with c at P - 2 or later is
+the controller update. A self-refresh request keeps its deadline of
+X_upd + 3 cycles while its PREA commands are pending, also after it drops,
+so when they end later the rest of the slot has no grant. A self-refresh
+request with c at P - 2 or later is
 treated as one that is still high when its PREA commands end, so it waits
 for a REF as above when a rank owes one. Otherwise SRE commands can still
 follow, none of them on the DFI later than cycle c + 5. SRX then goes to

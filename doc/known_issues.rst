@@ -269,7 +269,12 @@ failing test shows.
        skips the SRE rule in a slot that has no PREA on the DFI. The unit
        checker of vd_ref checks both. No listed run reaches a self-refresh
        drop at P - 2 or later in which every SRE would come after c + 5
-       (``doc/design_review.rst`` section 16, case 10).
+       (``doc/design_review.rst`` section 16, case 10). With its timing
+       values drawn in another order, unit_ref seed 1004 places an SRX in
+       the first cycle of a slot, and the checker's REF check at the slot
+       start counts that SRX where the RTL does not. It then expects a
+       controller update in slots that took the request and ran out of
+       time for its PREA commands. No listed seed reaches the case.
    * - Own tFAW spacing
      - Keeping one requestor's ACTs tFAW apart also slows the first ACTs of
        a burst of bank openings. Target 2 is still met.

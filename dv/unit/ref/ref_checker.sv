@@ -52,8 +52,12 @@ module ref_checker
   // the decision of the last PREA, and an SRE on the DFI by c + 5 one
   // decided by c + 5 - CmdDelay.
   localparam int SreAfterDrop = 5 - CmdDelay;
-  // Margin on a grant owed to a request that stayed high
-  localparam int GrantSlack = 8;
+  // A grant driven in cycle g is on the DFI in cycle g + 1, so the three
+  // cycles after a PREA or SRE on the DFI, and the five after the low-power
+  // handshake ends, become these lags from the decision and from the last
+  // cycle of lp_active.
+  localparam int GrantAfterCommand = CmdDelay + 3 - 1;
+  localparam int GrantAfterLowPower = 1 + 5 - 1;
 
   // PHY master request in cycle w - 1 of an update slot
   typedef enum int {
@@ -157,8 +161,9 @@ module ref_checker
   bit                                      owed_start;
   bit                                      owed_prea;
   logic                                    sr_low_q;
-  logic                                    sr_low_q2;
+  logic                                    sr_low_prev;
   longint                                  sr_low_at;
+  longint                                  lp_last;
 
   // Handshake history
   logic       [         2:0]               grant_q;
@@ -215,7 +220,7 @@ module ref_checker
     return 1'b0;
   endfunction
 
-  function automatic longint lmax(input longint a, input longint b);
+  function automatic longint longest(input longint a, input longint b);
     return (a > b) ? a : b;
   endfunction
 
@@ -528,7 +533,7 @@ module ref_checker
   endtask
 
   task automatic on_upd_end(input longint c);
-    bit self_entered;
+    bit self_entered, late_drop;
     upd_open     = 1'b0;
     upd_end      = c;
     self_entered = 1'b0;
@@ -548,16 +553,29 @@ module ref_checker
     if (upd_withdrawn >= 0 && !upd_down && c - upd_withdrawn > longint'(TailCycles) + exit_len + 2) begin
       fail("update slot request withdrawn early");
     end
-    // After an SRE the slot serves no update, even when the PHY master
-    // request was dropped before its grant
-    if (!upd_granted && !upd_down && !self_entered && upd_len > drain_len + 4 && !upd_ctrl) begin
+    // A self-refresh request that drops after its PREA commands, with no REF
+    // owed, ends the slot's requests even when none of its SREs fit
+    late_drop = late_sr_drop();
+    if (!upd_granted && !upd_down && !self_entered && !late_drop && !sr_prea_late()
+        && upd_len > drain_len + 4 && !upd_ctrl) begin
       fail("update slot without a controller update");
     end
-    if (self_entered && c - upd_start != upd_len) begin
-      fail(
-          $sformatf(
-          "update slot with an SRE lasted %0d cycles, expected its full %0d", c - upd_start, upd_len
-          ));
+    if ((self_entered || late_drop) && c - upd_start != upd_len) begin
+      fail($sformatf(
+           "update slot with %s lasted %0d cycles, expected its full %0d",
+           self_entered ? "an SRE" : "a late self-refresh drop",
+           c - upd_start,
+           upd_len
+           ));
+    end
+    if (late_drop && (upd_ctrl || upd_granted))
+      fail("update served after a self-refresh request dropped late");
+
+    // Every rank closed for a PHY master taken at the slot start
+    if (master_served() && c - upd_start != upd_len) begin
+      for (int r = 0; r < NumRanks; r++) begin
+        if (!upd_prea[r]) fail($sformatf("no PREA of rank %0d for the PHY master request", r));
+      end
     end
     if (upd_master_sr && master_state == MasterTaken && master_low >= 0 && last_prea >= 0
         && master_low <= last_prea && !owed_prea)
@@ -566,25 +584,65 @@ module ref_checker
     master_order = order_of_slot();
   endtask
 
-  // PHY master grant owed to a request that stayed high through the slot's
-  // PREA, or SRE, commands
+  // PHY master taken in cycle w - 1 that the slot must close every rank for
+  function automatic bit master_served();
+    if (master_state != MasterTaken || upd_down) return 1'b0;
+    if (upd_master_sr && !SelfRefresh) return 1'b0;
+    if (upd_master_sr && cfg_i.refresh.ref_en && owed_start) return 1'b0;
+    return 1'b1;
+  endfunction
+
+  // A self-refresh request keeps its deadline of X_upd + 3 while its PREA
+  // commands are pending, also after it drops
+  function automatic bit sr_prea_late();
+    if (!master_served() || !upd_master_sr) return 1'b0;
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!upd_prea[r]) return 1'b1;
+    end
+    return last_prea >= upd_start - 1 + upd_len - exit_len - 3;
+  endfunction
+
+  // Self-refresh request dropped at P - 2 or later with no REF owed
+  function automatic bit late_sr_drop();
+    bit all_prea;
+    if (!master_served() || !upd_master_sr || upd_acked || master_low < 0) return 1'b0;
+    all_prea = 1'b1;
+    for (int r = 0; r < NumRanks; r++) all_prea &= upd_prea[r];
+    return all_prea && master_low > last_prea && !owed_prea;
+  endfunction
+
+  // First unit cycle in which a grant may be driven after the last PREA or
+  // SRE decided in cycle last
+  function automatic longint grant_earliest(input longint last);
+    longint earliest;
+    earliest = longest(last + longint'(GrantAfterCommand), upd_start + drain_len + 1);
+    return longest(earliest, lp_last + longint'(GrantAfterLowPower));
+  endfunction
+
+  function automatic bit grant_by_command(input longint last);
+    return last + longint'(GrantAfterCommand) >= grant_earliest(last);
+  endfunction
+
+  // A request still high in the last cycle its grant can rise in, with room
+  // for the grant, must have been acknowledged. The grant falls at the DFI at
+  // w + U, or w + U - X_upd in self-refresh, so it rises by the unit cycle
+  // two before.
   task automatic check_master_grant();
-    longint last, due, deadline;
+    longint last, earliest, deadline;
     bit all;
     if (master_state != MasterTaken && master_state != MasterEither) return;
     if (upd_acked || upd_down) return;
     all = 1'b1;
     for (int r = 0; r < NumRanks; r++) all &= upd_master_sr ? upd_sre[r] : upd_prea[r];
     if (!all) return;
-    last = upd_master_sr ? last_sre : last_prea;
-    deadline = upd_start - 2 + upd_len - (upd_master_sr ? exit_len : 0);
-    due = lmax(lmax(last + longint'(CmdDelay) + 3, upd_start + drain_len + 2), upd_start + 20) +
-        longint'(GrantSlack);
-    if (due <= deadline && (master_low < 0 || master_low > due)) begin
+    last     = upd_master_sr ? last_sre : last_prea;
+    deadline = upd_start - 3 + upd_len - (upd_master_sr ? exit_len : 0);
+    earliest = grant_earliest(last);
+    if (earliest <= deadline && (master_low < 0 || master_low > deadline)) begin
       fail($sformatf(
-           "no phymstr_ack in the slot from cycle %0d, request high through cycle %0d, last %s in cycle %0d",
+           "no phymstr_ack in the slot from cycle %0d, grant allowed from cycle %0d, last %s in cycle %0d",
            upd_start,
-           due,
+           earliest,
            upd_master_sr ? "SRE" : "PREA",
            last
            ));
@@ -614,8 +672,7 @@ module ref_checker
     end else if (owed_start && !some_prea) begin
       return OrderFree;
     end
-    if (all_prea && owed_prea && !any_sre() && last_prea + longint'(GrantSlack) <
-        upd_start - 1 + upd_len - exit_len - 3)
+    if (all_prea && owed_prea && !any_sre() && last_prea < upd_start - 1 + upd_len - exit_len - 3)
       return OrderFree;
     return OrderUnknown;
   endfunction
@@ -737,8 +794,9 @@ module ref_checker
         if (!maint_i[r].valid) begin
           withdrawals++;
           if (slot_i[r]) withdraw_at[r] = c;
-          // A dropped PHY master request stops the slot's commands
-          else if (!down_i[r] && upd_withdrawn < 0 && !(master_low >= 0 && c > master_low))
+          // A drop withdraws the SRE requests not yet decided
+          else if (!down_i[r] && upd_withdrawn < 0
+                   && !(master_low >= 0 && c > master_low && maint_q[r].cmd == CmdSre))
             upd_withdrawn = c;
         end else if (maint_i[r].cmd != maint_q[r].cmd) begin
           fail($sformatf("request of rank %0d changed before its ack", r));
@@ -749,34 +807,38 @@ module ref_checker
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      anchored                                               = 1'b0;
-      upd_open                                               = 1'b0;
-      upd_seen                                               = 1'b0;
-      upd_end                                                = 0;
-      grant_q                                                = '0;
-      ctrlupd_ack_h                                          = '0;
-      phyupd_req_h                                           = '0;
-      phymstr_req_h                                          = '0;
-      phymstr_sel_h                                          = '0;
-      busy_h                                                 = '0;
-      slot_q                                                 = '0;
-      hold_q                                                 = '0;
-      maint_q                                                = '0;
-      acked_q                                                = '0;
-      last_decision                                          = -100;
-      phyupd_asked                                           = 0;
-      phymstr_asked                                          = 0;
-      down_since_ask                                         = 1'b0;
-      master_state                                           = MasterNone;
-      master_order                                           = OrderFree;
-      master_low                                             = -1;
-      last_prea                                              = -1;
-      last_sre                                               = -1;
-      upd_acked                                              = 1'b0;
-      sr_low_q                                               = 1'b1;
-      sr_low_q2                                              = 1'b1;
-      sr_low_at                                              = 0;
-      {deferred_slots, master_drops, drop_sres, early_drops} = '0;
+      anchored       = 1'b0;
+      upd_open       = 1'b0;
+      upd_seen       = 1'b0;
+      upd_end        = 0;
+      grant_q        = '0;
+      ctrlupd_ack_h  = '0;
+      phyupd_req_h   = '0;
+      phymstr_req_h  = '0;
+      phymstr_sel_h  = '0;
+      busy_h         = '0;
+      slot_q         = '0;
+      hold_q         = '0;
+      maint_q        = '0;
+      acked_q        = '0;
+      last_decision  = -100;
+      phyupd_asked   = 0;
+      phymstr_asked  = 0;
+      down_since_ask = 1'b0;
+      master_state   = MasterNone;
+      master_order   = OrderFree;
+      master_low     = -1;
+      last_prea      = -1;
+      last_sre       = -1;
+      upd_acked      = 1'b0;
+      sr_low_q       = 1'b1;
+      sr_low_prev    = 1'b1;
+      sr_low_at      = 0;
+      lp_last        = -100;
+      deferred_slots = 0;
+      master_drops   = 0;
+      drop_sres      = 0;
+      early_drops    = 0;
       for (int r = 0; r < NumRanks; r++) begin
         ref_open[r]    = 1'b0;
         busy_slots[r]  = 0;
@@ -877,7 +939,7 @@ module ref_checker
       // Soft self-refresh entry is held only for a live self-refresh
       // request. The unit registers the request and then the hold, so the
       // hold may stay up in the cycle of a drop and the one after it.
-      if (self_block_i && (!SelfRefresh || (sr_low_q && sr_low_q2))) begin
+      if (self_block_i && (!SelfRefresh || (sr_low_q && sr_low_prev))) begin
         fail($sformatf(
              "soft self-refresh entry held in cycle %0d, self-refresh PHY master request low from cycle %0d",
              c,
@@ -903,7 +965,7 @@ module ref_checker
       phyupd_req_h  = {phyupd_req_h[0], phyupd_req_i};
       phymstr_req_h = {phymstr_req_h[0], phymstr_req_i};
       phymstr_sel_h = {phymstr_sel_h[0], phymstr_sel_i};
-      sr_low_q2     = sr_low_q;
+      sr_low_prev   = sr_low_q;
       sr_low_q      = !(phymstr_req_i && phymstr_sel_i);
       busy_h        = {busy_h[0], busy_i};
       self_h        = {self_h[0], self_i};
@@ -916,6 +978,7 @@ module ref_checker
       hold_q        = hold_i;
       maint_q       = maint_i;
       for (int r = 0; r < NumRanks; r++) acked_q[r] = decision_i.valid && decision_i.rank == r;
+      if (lp_active_i) lp_last = c;
     end
   end
 

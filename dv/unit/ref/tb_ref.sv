@@ -396,6 +396,37 @@ module tb_ref;
   // Seeds 1000 to 1999 run the directed drops of a PHY master request
   bit drop_mode;
 
+  // A long tXS in drop cases leaves room for a drop while a PREA waits
+  function automatic int drop_xs();
+    return drop_mode ? $urandom_range(60, 240) : 0;
+  endfunction
+
+  // Drop cases take a tRAS of 40 or more, so the late PREA of rank 0 stays
+  // clear of the slot start
+  function automatic timing_t random_timing();
+    timing_t t;
+    t       = '0;
+    t.cl    = 8'($urandom_range(12, 22));
+    t.cwl   = 8'($urandom_range(9, 20));
+    t.ras   = 8'($urandom_range(drop_mode ? 40 : 16, 52));
+    t.rtp   = 8'($urandom_range(4, 12));
+    t.wr    = 8'($urandom_range(8, 24));
+    t.rp    = 8'($urandom_range(0, 3) == 0 ? $urandom_range(4, 7) : $urandom_range(8, 22));
+    t.rfc   = 10'($urandom_range(0, 7) == 0 ? $urandom_range(4, 7) : $urandom_range(16, 140));
+    t.zqcs  = 8'($urandom_range(16, 64));
+    t.xs    = 11'(int'(t.rfc) + $urandom_range(8, 16) + drop_xs());
+    t.ckesr = 8'($urandom_range(4, 10));
+    t.cke   = 8'($urandom_range(3, 8));
+    t.xp    = 8'($urandom_range(4, 10));
+    t.rcd   = 8'($urandom_range(8, 22));
+    t.ccd_l = 8'($urandom_range(5, 8));
+    t.wtr_s = 8'($urandom_range(2, 4));
+    t.wtr_l = 8'($urandom_range(4, 12));
+    t.rtw   = 8'(imax(int'(t.cl) - int'(t.cwl), 0) + 6);
+    t.rtr   = 8'($urandom_range(1, 3));
+    return t;
+  endfunction
+
   // Small random timing sets keep tREFI short. The window is sized for the
   // refresh slot and for an update slot with a self-refresh PHY master.
   function automatic cfg_t random_cfg();
@@ -403,28 +434,8 @@ module tb_ref;
     timing_t t;
     int close, window, update_min;
 
-    c      = '0;
-    t      = '0;
-    t.cl   = 8'($urandom_range(12, 22));
-    t.cwl  = 8'($urandom_range(9, 20));
-    t.ras  = 8'(drop_mode ? $urandom_range(40, 52) : $urandom_range(16, 52));
-    t.rtp  = 8'($urandom_range(4, 12));
-    t.wr   = 8'($urandom_range(8, 24));
-    t.rp   = 8'($urandom_range(0, 3) == 0 ? $urandom_range(4, 7) : $urandom_range(8, 22));
-    t.rfc  = 10'($urandom_range(0, 7) == 0 ? $urandom_range(4, 7) : $urandom_range(16, 140));
-    t.zqcs = 8'($urandom_range(16, 64));
-    t.xs   = 11'(int'(t.rfc) + $urandom_range(8, 16));
-    // A long tXS leaves room for a drop while a PREA waits after an SRX
-    if (drop_mode) t.xs = 11'(int'(t.xs) + $urandom_range(60, 240));
-    t.ckesr                = 8'($urandom_range(4, 10));
-    t.cke                  = 8'($urandom_range(3, 8));
-    t.xp                   = 8'($urandom_range(4, 10));
-    t.rcd                  = 8'($urandom_range(8, 22));
-    t.ccd_l                = 8'($urandom_range(5, 8));
-    t.wtr_s                = 8'($urandom_range(2, 4));
-    t.wtr_l                = 8'($urandom_range(4, 12));
-    t.rtw                  = 8'(imax(int'(t.cl) - int'(t.cwl), 0) + 6);
-    t.rtr                  = 8'($urandom_range(1, 3));
+    c                      = '0;
+    t                      = random_timing();
     c.timing               = t;
 
     c.dfi.tphy_wrlat       = 6'(int'(t.cwl) - 2);
@@ -525,14 +536,8 @@ module tb_ref;
   // ===========================================================================
   // Drops of a PHY master request
   // ===========================================================================
-  // Each case raises one PHY master request for the next update slot and
-  // drops it before its acknowledge at one point of the slot, or lets it be
-  // acknowledged. Three cycles after the drop at least, the request is
-  // raised again without self-refresh, and a PHY update joins it before the
-  // next slot. A dropped request counts as taken, so the next slot serves
-  // the PHY update and the one after it the PHY master. A self-refresh
-  // request that drops after the decision of the last PREA while a REF is
-  // owed is held back instead, and the next slot serves it first.
+  // Each case drops one PHY master request at a set point of its slot, then
+  // raises it again beside a PHY update to check the order of the next slot.
   typedef enum int {
     DropNone,
     DropBeforeSlot,
@@ -543,7 +548,10 @@ module tb_ref;
     DropAtGrant
   } drop_e;
 
-  int grant_lead[2];  // cycles from the last PREA or SRE to phymstr_ack
+  // Reference grant, by state_sel: cycles from the earliest allowed cycle to
+  // phymstr_ack, and whether the last PREA or SRE set the earliest cycle
+  int grant_lead[2];
+  bit grant_timed[2], grant_command_bound[2];
   int exit_drops, sre_drops, grant_drops, drop_cases;
   int edge_drops[2][3];  // by REF owed and by cycles after the last PREA
 
@@ -586,8 +594,7 @@ module tb_ref;
     return 1'b1;
   endfunction
 
-  // Acknowledged requests are dropped after a few cycles of work. Requests
-  // still up at the end are dropped unanswered.
+  // Acknowledged requests are dropped after a few cycles of work
   task automatic serve_phy(input longint end_at);
     int master_left, update_left;
     master_left = $urandom_range(0, 6);
@@ -603,9 +610,14 @@ module tb_ref;
         else update_left--;
       end
     end
+    // Both requests are served within the next two slots
     if (direct_master || direct_update) begin
-      $display("tb_ref: cycle %0d, PHY requests still up, master %0d update %0d", cycle,
-               direct_master, direct_update);
+      fail($sformatf(
+           "cycle %0d, PHY requests still up, master %0d update %0d",
+           cycle,
+           direct_master,
+           direct_update
+           ));
     end
     direct_master = 1'b0;
     direct_update = 1'b0;
@@ -613,9 +625,9 @@ module tb_ref;
   endtask
 
   task automatic drop_case(input drop_e point, input bit sel, input int offset);
-    longint start, limit, drop_at, exit_at, last, prea_at;
+    longint start, limit, drop_at, exit_at, last, prea_at, grant_at;
     int rank, waited;
-    bit dropped, owed;
+    bit dropped, owed, timed;
 
     // No REF of an SRX owed, no grant high, and the soft rank out of its
     // refresh slot
@@ -636,7 +648,8 @@ module tb_ref;
     while (start - cycle < 60) start += frame;
     limit = start + longint'(update_cycles(cfg)) + 4;
     if (point == DropInExit) self_next[rank] = 1'b1;
-    prea_at = -1;
+    prea_at  = -1;
+    grant_at = -1;
     drop_cases++;
     $display("tb_ref: cycle %0d, drop case %s, state_sel %0d, offset %0d, slot from cycle %0d",
              cycle, point.name(), sel, offset, start);
@@ -701,18 +714,27 @@ module tb_ref;
         if (u_check.any_sre() && !phymstr_ack) sre_drops++;
       end
       DropAtGrant: begin
+        wait_cycle(start + 1);
         while (!entry_done(sel) && cycle < limit) @(negedge clk);
-        last = sel ? u_check.last_sre : u_check.last_prea;
-        if (grant_lead[sel] > 0 && cycle < limit) begin
-          wait_cycle(last + longint'(grant_lead[sel]) + longint'(offset));
-          grant_drops++;
+        last  = sel ? u_check.last_sre : u_check.last_prea;
+        timed = grant_timed[sel] && cycle < limit;
+        timed &= u_check.grant_by_command(last) == grant_command_bound[sel];
+        if (timed) begin
+          grant_at = u_check.grant_earliest(last) + longint'(grant_lead[sel]);
+          wait_cycle(grant_at + longint'(offset));
+        end else begin
+          $display("tb_ref: cycle %0d, grant not timed like the reference", cycle);
         end
       end
       default: begin
         dropped = 1'b0;
         while (!phymstr_ack && cycle < limit) @(negedge clk);
         last = sel ? u_check.last_sre : u_check.last_prea;
-        if (phymstr_ack && last >= start) grant_lead[sel] = int'(cycle - last);
+        if (phymstr_ack && last >= start) begin
+          grant_lead[sel]          = int'(cycle - u_check.grant_earliest(last));
+          grant_command_bound[sel] = u_check.grant_by_command(last);
+          grant_timed[sel]         = 1'b1;
+        end
         repeat ($urandom_range(0, 6)) @(negedge clk);
       end
     endcase
@@ -724,6 +746,15 @@ module tb_ref;
     else $display("tb_ref: cycle %0d, PHY master request released", drop_at);
     owed = (point == DropInExit);
     if (dropped && prea_at >= 0 && drop_at - prea_at <= 2) edge_drops[owed][drop_at-prea_at]++;
+
+    // A request low for fewer than three cycles at the DFI when its grant
+    // would rise is still acknowledged
+    if (dropped && grant_at >= 0 && drop_at == grant_at - 1) begin
+      @(negedge clk);
+      if (phymstr_ack) grant_drops++;
+      else
+        fail($sformatf("no phymstr_ack in cycle %0d for a drop in its decision cycle", grant_at));
+    end
 
     // Raised again, acknowledged in this slot at the latest at the drop
     wait_cycle(drop_at + 3 + $urandom_range(0, 4));
@@ -765,9 +796,9 @@ module tb_ref;
     u_check.summary();
     $display("tb_ref: drop cases %0d, in a tXS wait %0d, after an SRE %0d, at the grant %0d",
              drop_cases, exit_drops, sre_drops, grant_drops);
-    if (grant_lead[0] == 0) fail("no PHY master acknowledged to time the grant");
-    if (SelfRefresh && grant_lead[1] == 0) fail("no PHY master in self-refresh acknowledged");
-    if (grant_drops == 0) fail("no drop timed to the grant");
+    if (!grant_timed[0]) fail("no PHY master acknowledged to time the grant");
+    if (SelfRefresh && !grant_timed[1]) fail("no PHY master in self-refresh acknowledged");
+    if (grant_drops == 0) fail("no drop in the grant decision cycle");
     if (SelfRefresh && exit_drops == 0) fail("no drop while a PREA waited out tXS");
     if (SelfRefresh && sre_drops == 0) fail("no drop after an SRE");
     for (int owed = 0; owed < 2; owed++) begin
