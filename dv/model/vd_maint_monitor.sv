@@ -994,6 +994,18 @@ module vd_maint_monitor
     return last;
   endfunction
 
+  // A rank with CKE_LOW clear has had an SRX and no REF since, up to a cycle
+  function automatic bit ref_owed(longint at);
+    for (int r = 0; r < NumRanks; r++) begin
+      int i;
+      if (cke_low[r]) continue;
+      i = lower_index(r, int'(CmdSrx), at + 1) - 1;
+      if (i < 0) continue;
+      if (count_in(r, CmdRef, longint'(events[r][int'(CmdSrx)][i]) + 1, at) == 0) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
   // The update slot of window start w took a PHY master request: it
   // acknowledged one, or the request it took dropped before the slot's
   // first grant and either had no self-refresh, dropped SreCut + 1 or more
@@ -1195,16 +1207,18 @@ module vd_maint_monitor
       int     mstr_span;
       int     upd_span;
       bit     dropped_sr;
-      served     = 0;
-      first_rise = -1;
-      upd_rise   = -1;
-      dropped_sr = 1'b0;
-      order      = 3;  // PHY master, PHY update, controller update
-      hold_end   = w + update + 3;
-      mstr_rise  = -1;
-      mstr_fall  = -1;
-      mstr_sr    = 1'b0;
-      where      = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
+      bit     late_sr_drop;
+      served       = 0;
+      first_rise   = -1;
+      upd_rise     = -1;
+      dropped_sr   = 1'b0;
+      late_sr_drop = 1'b0;
+      order        = 3;  // PHY master, PHY update, controller update
+      hold_end     = w + update + 3;
+      mstr_rise    = -1;
+      mstr_fall    = -1;
+      mstr_sr      = 1'b0;
+      where        = $sformatf("update slot of cycles %0d to %0d", w + 1, w + update);
       foreach (grants[i]) begin
         longint rise;
         longint fall;
@@ -1275,6 +1289,14 @@ module vd_maint_monitor
         longint entry_end;
         drop_at   = longint'(mstr_req_spans[mstr_span].fall);
         entry_end = (first_rise >= 0) ? first_rise : w + update + 3;
+
+        // A self-refresh drop from P - 2 on with no REF owed may leave every
+        // SRE out and still runs the slot to its full length without a grant.
+        if (mstr_req_spans[mstr_span].self_refresh) begin
+          longint prea_at;
+          prea_at      = last_prea_in(w + 4, w + update + 3);
+          late_sr_drop = prea_at >= 0 && drop_at + SreCut >= prea_at && !ref_owed(prea_at);
+        end
         for (int r = 0; r < NumRanks; r++) begin
           for (
               int i = lower_index(r, int'(CmdSre), w + 4);
@@ -1322,7 +1344,7 @@ module vd_maint_monitor
                  ));
         end
       end
-      if (served == 0 && !dropped_sr) begin
+      if (served == 0 && !dropped_sr && !late_sr_drop) begin
         bad++;
         if (verbose) fail($sformatf("%s granted nothing", where));
       end

@@ -320,14 +320,11 @@ module vd_phy_model
     end
   endtask
 
-  // Cycles are those of edge_count, which counts like the testbench. The
-  // request is high from cycle raise_at and low from cycle drop_at, whether
-  // or not the acknowledge came. It stays low while the acknowledge is
-  // watched up to DropWatch cycles after the drop: an acknowledge may still
-  // rise in the two cycles after the drop, and none is high from the third
-  // on.
+  // PHY master request dropped in a given cycle
+  // drop_at is read every cycle, so a caller can place the drop once it has
+  // seen the slot start. A drop cycle already passed drops the request at once.
   task automatic drop_phy_master(input ranks_t cs_state, input logic state_sel, input kind_t kind,
-                                 input longint raise_at, input longint drop_at, output bit acked,
+                                 input longint raise_at, ref longint drop_at, output bit acked,
                                  output longint ack_rise);
     longint last_high;
     acked     = 1'b0;
@@ -353,7 +350,7 @@ module vd_phy_model
 
     while (edge_count < drop_at + DropWatch) begin
       @(negedge clk_i);
-      if (edge_count == drop_at - 1) phymstr_req = 1'b0;
+      if (edge_count >= drop_at - 1) phymstr_req = 1'b0;
       if (dfi_i.phymstr_ack !== 1'b1) continue;
       if (!acked) ack_rise = edge_count;
       acked     = 1'b1;

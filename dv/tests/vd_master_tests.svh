@@ -10,21 +10,27 @@ localparam int unsigned DropSrIdle = 27;
 localparam int DropLead = 39;  // request rise before the window start
 localparam int DropReadLead = 10;  // soft read before the window start
 localparam int DropAt = 9;  // drop after the window start, seed 1
+localparam int LateDropFirst = -2;  // late drop against the PREA of rank 3
+localparam int LateDropLast = 1;
 localparam int SrxFirstLo = -1;  // SRX of rank 3 in the first cycles of the slot
 localparam int SrxFirstHi = 6;
-localparam int SrReturnSlack = 32;  // own SRE after its earliest cycle
+// The SRE of a rank's own entry has no upper bound. The slack allows the
+// level-2 decision, the maintenance gap and the command delay, with margin.
+localparam int SrReturnSlack = 32;
 localparam int PointLead = 40;
 localparam int PointRelease = 60;  // release of an acknowledged request
 localparam int PointReadBefore = 60;
 localparam int PointReadAfter = 30;
-localparam int SreCutCycles = 2;  // latest drop before the last PREA that lets SREs out
-localparam int SreLastAfterDrop = 5;  // latest SRE of a dropped request after the drop
 
-// First cycle by which an assertion had failed, or -1
+// Last cycle by which the assertion failure count rose, or -1
 longint assert_seen = -1;
+int     assert_count = 0;
 
 always @(posedge clk) begin
-  if (assert_seen < 0 && vd_assert_pkg::failures != 0) assert_seen = longint'(now_cycle);
+  if (vd_assert_pkg::failures != assert_count) begin
+    assert_seen  = longint'(now_cycle);
+    assert_count = vd_assert_pkg::failures;
+  end
 end
 
 function automatic string after_text(longint at, longint base);
@@ -81,13 +87,63 @@ function automatic string offsets_of(cmd_e kind, longint w, longint lo, longint 
   return text;
 endfunction
 
+// Ranks with a PREA in cycles [lo, hi], and the last such PREA or -1
+function automatic int prea_ranks(longint lo, longint hi, output longint last);
+  int count;
+  count = 0;
+  last  = -1;
+  for (int r = 0; r < NumRanks; r++) begin
+    longint at;
+    at = u_maint.first_after(r, CmdPrea, lo - 1);
+    if (at < 0 || at > hi) continue;
+    count++;
+    if (at > last) last = at;
+  end
+  return count;
+endfunction
+
+// PHY update and plain PHY master request, both high at w - 1
+task automatic drop_order_slot(longint w, bit taken, string where);
+  /*verilator no_inline_task*/
+  longint frame;
+  longint update;
+  longint upd_rise;
+  longint mstr_rise;
+  longint after;
+  longint fall;
+
+  frame  = longint'(8 * frame_window(active_cfg));
+  update = longint'(update_slot_len(active_cfg));
+  at_cycle(w - PointLead - 1);
+  fork
+    u_phy.request_phy_update(2'd0, 4);
+    u_phy.request_phy_master(4'hF, 1'b0, 2'd0, 4);
+  join
+  wait_until(w + frame + update + 8);
+
+  upd_rise  = grant_in(1, w, w + update, fall);
+  mstr_rise = grant_in(2, w, w + update, fall);
+  after     = grant_in(2, w + frame, w + frame + update, fall);
+  $display("%s: next slot at w %0d: phyupd_ack at %s, phymstr_ack at %s, in the slot after at %s",
+           where, w, after_text(upd_rise, w), after_text(mstr_rise, w), after_text(after, w + frame
+           ));
+  test_check(upd_rise >= 0, $sformatf("%s: no PHY update in the next slot", where));
+  if (taken) begin
+    test_check(mstr_rise < 0, $sformatf(
+               "%s: the PHY master went ahead of the PHY update after a taken request", where));
+    test_check(after >= 0, $sformatf(
+               "%s: the PHY master was not served in the slot after the PHY update", where));
+  end else begin
+    test_check(mstr_rise >= 0 && mstr_rise < upd_rise, $sformatf(
+               "%s: the PHY master did not go first after a request that was not taken", where));
+  end
+endtask
+
 // ===========================================================================
 // phymstr_drop_ref_wait: self-refresh request dropped while a PREA waits tXS
 // ===========================================================================
-// Rank 3 is in its own self-refresh with its REF taken, and a soft read
-// wakes it so that its SRX comes in the first cycles of the slot. The PREA
-// of rank 3 then waits out tXS, and the PHY drops the request before that,
-// in cycle w + 9 with seed 1 and anywhere in that wait with other seeds.
+// Seeds that are a multiple of three drop from P - 2 on, P being the PREA of
+// rank 3. It is placed from the SRX on the DFI, because tXS holds the PREA.
 task automatic test_phymstr_drop_ref_wait();
   /*verilator no_inline_task*/
   cfg_t         cfg;
@@ -95,13 +151,12 @@ task automatic test_phymstr_drop_ref_wait();
   int unsigned  frame;
   int unsigned  update;
   longint       w;
-  longint       next;
   longint       sre;
   longint       srx;
+  longint       srx_seen;
   longint       prea;
   longint       ctrl_rise;
   longint       mstr_rise;
-  longint       upd_rise;
   longint       fall;
   longint       ref_at;
   longint       last;
@@ -110,10 +165,14 @@ task automatic test_phymstr_drop_ref_wait();
   longint       xs_cycles;
   longint       drop;
   longint       prea_last;
+  int           aim;
+  int           preas;
+  int           failures_start;
   bit           acked;
+  bit           late;
   bit           reached;
-  bit           taken;
 
+  late                 = (seed % 3 == 0);
   cfg                  = soft_cfg("h3s1");
   cfg.refresh.ref_en   = 1'b1;
   cfg.refresh.upd_slot = 10'(DropUpdSlot);
@@ -125,6 +184,7 @@ task automatic test_phymstr_drop_ref_wait();
     test_fail($sformatf("%s needs self-refresh, which this build does not have", test_name));
     return;
   end
+
   region = '{selects: 1, banks: 2, rows: 2, cols: 8};
   soft_preload(6, region);
   cfg.pwr.sr_en[3] = 1'b1;
@@ -133,13 +193,22 @@ task automatic test_phymstr_drop_ref_wait();
   wait_command(3, CmdSre, longint'(commit_lo), 4000, sre);
   test_check(sre >= 0, "no SRE of rank 3 with SR_EN set");
 
-  // The case: request at w - 39, read at w - 10, drop at w + 9
+  // Drop point
   xs_cycles = (longint'(cfg.timing.xs) + 3) / 4;
-  drop      = DropAt;
-  if (seed != 1) drop += $urandom_range(int'(xs_cycles) - DropAt - 4);
   next_update_start(w);
   w += frame;
-  drop += w;
+  aim = LateDropFirst;
+  if (late && seed != 3) aim += $urandom_range(LateDropLast - LateDropFirst);
+  if (late) begin
+    drop = w + update;
+  end else begin
+    drop = w + DropAt;
+    if (seed != 1) drop += $urandom_range(int'(xs_cycles) - DropAt - 4);
+  end
+  failures_start = vd_assert_pkg::failures;
+
+  // Request, wake-up read and late drop placement
+  srx_seen       = -1;
   fork
     u_phy.drop_phy_master(4'hF, 1'b1, 2'd0, w - DropLead, drop, acked, ack_rise);
     begin
@@ -149,28 +218,28 @@ task automatic test_phymstr_drop_ref_wait();
           "rank 3 is not in its own self-refresh before the slot, so the case is not reached");
       at_cycle(w - DropReadLead);
       soft_read_line(6, 8'h71, soft_cell(6, 0, 0, 0, 1, 2));
+      if (late) begin
+        wait_command(3, CmdSrx, w - DropReadLead, DropReadLead + SrxFirstHi + 4, srx_seen);
+        if (srx_seen >= 0) drop = srx_seen + xs_cycles + aim;
+      end
     end
   join
   wait_until(w + update + 8);
 
-  // Reached: SRX in the first cycles, drop before tXS allows the PREA
-  srx  = u_maint.first_after(3, CmdSrx, w - DropReadLead);
-  prea = u_maint.first_after(3, CmdPrea, srx);
+  // Reached
+  srx   = u_maint.first_after(3, CmdSrx, w - DropReadLead);
+  prea  = u_maint.first_after(3, CmdPrea, srx);
+  preas = prea_ranks(w + 4, w + update + 3, prea_last);
   $display("%s: window start %0d, SRX of rank 3 at %s, its next PREA at %s, drop at w + %0d",
            test_name, w, after_text(srx, w), after_text(prea, w), drop - w);
   $display("%s: PREA per rank at w +%s, SRE per rank at w +%s", test_name, offsets_of(
            CmdPrea, w, w + 4, w + update + 3), offsets_of(CmdSre, w, w + 4, w + update + 3));
-  prea_last = -1;
-  for (int r = 0; r < NumRanks; r++) begin
-    longint at;
-    at = u_maint.first_after(r, CmdPrea, w + 3);
-    if (at >= 0 && at <= w + update + 3 && at > prea_last) prea_last = at;
-  end
-  taken = drop + SreCutCycles < prea_last;
-  $display("%s: last PREA of the slot at %s, the drop %s", test_name, after_text(prea_last, w),
-           taken ? "counts as taken" : "waits for a REF");
-  reached = srx >= w + SrxFirstLo && srx <= w + SrxFirstHi && drop < srx + xs_cycles;
-  test_check(reached, $sformatf(
+  $display("%s: last PREA P of the slot at %s, drop at P %s%0d, meant to %s", test_name,
+           after_text(prea_last, w), (drop < prea_last) ? "- " : "+ ",
+           (drop < prea_last) ? prea_last - drop : drop - prea_last,
+           late ? "wait for a REF" : "count as taken");
+  test_check(preas == NumRanks, $sformatf("PREA of %0d of %0d ranks in the slot", preas, NumRanks));
+  test_check(srx >= w + SrxFirstLo && srx <= w + SrxFirstHi, $sformatf(
              "case not reached: SRX of rank 3 at w + %0d, wanted w + %0d to w + %0d",
              srx - w,
              SrxFirstLo,
@@ -178,6 +247,16 @@ task automatic test_phymstr_drop_ref_wait();
              ));
   test_check(prea < 0 || prea >= srx + xs_cycles, $sformatf(
              "PREA of rank 3 %0d cycles after its SRX, tXS is %0d cycles", prea - srx, xs_cycles));
+  if (late) begin
+    ref_at = u_maint.first_after(3, CmdRef, srx);
+    reached = prea_last == prea && (ref_at < 0 || ref_at > prea_last)
+        && drop - prea_last >= LateDropFirst
+        && drop - prea_last <= LateDropLast && (seed != 3 || drop - prea_last == LateDropFirst);
+  end else begin
+    reached = prea_last >= 0 && drop + u_maint.SreCut < prea_last;
+  end
+  test_check(reached, $sformatf(
+             "case not reached: drop at w + %0d, P at %s", drop - w, after_text(prea_last, w)));
 
   // Slot outcome
   ctrl_rise = grant_in(0, w, w + update - 1, fall);
@@ -187,13 +266,18 @@ task automatic test_phymstr_drop_ref_wait();
   test_check(ctrl_rise >= 0, "no controller update in the slot of the dropped request");
   test_check(!acked && mstr_rise < 0, "the dropped request was acknowledged");
   test_check(sre_ranks_in(w + 1, w + update + 3) == 0, "SRE in the slot of the dropped request");
-  test_check(
-      vd_assert_pkg::failures == 0, $sformatf(
-      "%0d assertion failures, the first by %s", vd_assert_pkg::failures, after_text(assert_seen, w)
-      ));
+  test_check(vd_assert_pkg::failures == failures_start, $sformatf(
+             "%0d assertion failures, the last by %s",
+             vd_assert_pkg::failures - failures_start,
+             after_text(
+                 assert_seen, w
+             )
+             ));
   axi_wait(6, 20000);
 
-  // Rank 3 back in its own self-refresh once it has had its REF
+  // Rank 3 back in its own self-refresh
+  // The SRE waits for the REF and tRFC, which hides the hold, so its timing
+  // is left to a_held_on_request and the vd_ref unit bench.
   wait_command(3, CmdSre, srx, 2 * frame, sre);
   ref_at = u_maint.first_after(3, CmdRef, srx);
   last   = u_maint.last_normal_of(3);
@@ -214,58 +298,30 @@ task automatic test_phymstr_drop_ref_wait();
                ));
   end
 
-  // Next slot. A drop by P - 3 counts as taken, so the PHY update goes
-  // first and the PHY master follows in the slot after. A later drop counts
-  // as high at the end of the PREAs and waits for the REF that rank 3 owes,
-  // so the PHY master goes first.
-  next = w + frame;
-  at_cycle(next - PointLead - 1);
-  fork
-    u_phy.request_phy_update(2'd0, 4);
-    u_phy.request_phy_master(4'hF, 1'b0, 2'd0, 4);
-  join
-  wait_until(next + frame + update + 8);
-  upd_rise  = grant_in(1, next, next + update, fall);
-  mstr_rise = grant_in(2, next, next + update, fall);
-  last      = grant_in(2, next + frame, next + frame + update, fall);
-  $display(
-      "%s: next slot from w + %0d: phyupd_ack at %s, phymstr_ack at %s, in the slot after at %s",
-      test_name, next - w, after_text(upd_rise, next), after_text(mstr_rise, next), after_text(
-      last, next + frame));
-  test_check(upd_rise >= 0, "no PHY update in the slot after the dropped request");
-  if (taken) begin
-    test_check(mstr_rise < 0,
-               "the PHY master went ahead of the PHY update after a dropped request");
-    test_check(last >= 0, "the PHY master was not served in the slot after the PHY update");
-  end else begin
-    test_check(mstr_rise >= 0 && mstr_rise < upd_rise,
-               "the PHY master did not go first after a request that waited for a REF");
-  end
+  // Next slot
+  drop_order_slot(w + frame, !late, test_name);
   check_counters();
 endtask
 
 // ===========================================================================
 // phymstr_drop_points: drops before the slot, in the PREAs, after the SREs
-// and in the grant decision cycle
+// and around the acknowledge
 // ===========================================================================
-// A reference slot without a drop gives the cycles of the PREAs, the SREs
-// and the acknowledge, counted from the window start. Each later slot drops
-// the same request at one point. Reads before and during every slot check
-// the data around it, and the controller update is acknowledged by a short
-// pulse so that a slot can end early.
 typedef struct {
   longint prea_first;
   longint prea_last;
   longint sre_last;
   longint ack;
-} drop_ref_t;
+} drop_reference_t;
 
 typedef enum int {
   DropNone,
   DropBefore,
   DropPrea,
   DropAfterEntry,
-  DropDecision
+  DropThreeBeforeAck,
+  DropTwoBeforeAck,
+  DropOneBeforeAck
 } drop_point_e;
 
 int unsigned drop_read_id = 0;
@@ -278,7 +334,8 @@ task automatic drop_reads(longint at);
                  6, 0, drop_read_id % 2, 0, drop_read_id % 2, drop_read_id % 8));
 endtask
 
-task automatic drop_point_slot(longint w, bit sr, drop_point_e point, inout drop_ref_t ref_slot);
+task automatic drop_point_slot(longint w, bit sr, drop_point_e point,
+                               inout drop_reference_t reference);
   /*verilator no_inline_task*/
   string  where;
   longint drop;
@@ -290,27 +347,34 @@ task automatic drop_point_slot(longint w, bit sr, drop_point_e point, inout drop
   longint first_normal;
   longint update;
   longint prea_last;
+  longint sre_last;
+  int     preas;
   int     entered;
+  int     failures_start;
   bit     acked;
   bit     late;
 
   update = longint'(update_slot_len(active_cfg));
+  failures_start = vd_assert_pkg::failures;
+  where = $sformatf("%s: %s request, %s", test_name, sr ? "self-refresh" : "plain", point.name());
+
   case (point)
     DropNone: drop = PointRelease;
     DropBefore: drop = $urandom_range(1);
     DropPrea:
-    drop = ref_slot.prea_first + $urandom_range(int'(ref_slot.prea_last - ref_slot.prea_first));
+    drop = reference.prea_first + $urandom_range(int'(reference.prea_last - reference.prea_first));
     DropAfterEntry: begin
       longint lo;
       longint hi;
-      lo   = (sr ? ref_slot.sre_last : ref_slot.prea_last) + 1;
-      hi   = ref_slot.ack - 3;
+      lo   = (sr ? reference.sre_last : reference.prea_last) + 1;
+      hi   = reference.ack - 3;
       drop = (hi > lo) ? lo + $urandom_range(int'(hi - lo)) : lo;
     end
-    default: drop = ref_slot.ack - 2 - $urandom_range(1);
+    DropThreeBeforeAck: drop = reference.ack - 3;
+    DropTwoBeforeAck: drop = reference.ack - 2;
+    default: drop = reference.ack - 1;
   endcase
   drop += w;
-  where = $sformatf("%s: %s request, %s", test_name, sr ? "self-refresh" : "plain", point.name());
 
   fork
     u_phy.drop_phy_master(4'hF, sr, 2'd0, w - PointLead, drop, acked, ack_rise);
@@ -327,50 +391,102 @@ task automatic drop_point_slot(longint w, bit sr, drop_point_e point, inout drop
   ctrl_rise    = grant_in(0, w, w + update - 1, fall);
   entered      = sre_ranks_in(w + 4, w + update + 3);
   first_normal = u_maint.first_normal_from(w + 4);
+  preas        = prea_ranks(w + 4, w + update + 3, prea_last);
+  sre_last     = -1;
+  for (int r = 0; r < NumRanks; r++) begin
+    longint at;
+    at = u_maint.first_after(r, CmdSre, w + 3);
+    if (at >= 0 && at <= w + update + 3 && at > sre_last) sre_last = at;
+  end
   $display("%s: w %0d, drop at w + %0d, PREA at w +%s, SRE at w +%s, SRX at w +%s", where, w,
            drop - w, offsets_of(CmdPrea, w, w + 4, w + update + 3), offsets_of(
            CmdSre, w, w + 4, w + update + 3), offsets_of(CmdSrx, w, w + 4, w + update + 3));
   $display("%s: phymstr_ack at %s, ctrlupd_req at %s, first normal command at %s", where,
            after_text(mstr_rise, w), after_text(ctrl_rise, w), after_text(first_normal, w));
-  test_check(vd_assert_pkg::failures == 0, $sformatf(
-             "%s: %0d assertion failures, the first by %s",
+  test_check(vd_assert_pkg::failures == failures_start, $sformatf(
+             "%s: %0d assertion failures in the slot, the last by %s",
              where,
-             vd_assert_pkg::failures,
+             vd_assert_pkg::failures - failures_start,
              after_text(
                  assert_seen, w
              )
              ));
+  test_check(preas == NumRanks, $sformatf(
+             "%s: PREA of %0d of %0d ranks in the slot", where, preas, NumRanks));
 
   // Reference slot
+  // Its cycles place the drops of the later slots and are no expected values.
   if (point == DropNone) begin
-    ref_slot.prea_first = -1;
-    ref_slot.prea_last  = -1;
-    ref_slot.sre_last   = -1;
+    longint entry_last;
+    reference.prea_first = -1;
+    reference.prea_last  = (prea_last < 0) ? -1 : prea_last - w;
+    reference.sre_last   = (sre_last < 0) ? -1 : sre_last - w;
     for (int r = 0; r < NumRanks; r++) begin
       longint prea;
-      longint sre;
-      prea = u_maint.first_after(r, CmdPrea, w + 3) - w;
-      sre  = u_maint.first_after(r, CmdSre, w + 3) - w;
-      if (prea >= 4 && prea <= update) begin
-        if (ref_slot.prea_first < 0 || prea < ref_slot.prea_first) ref_slot.prea_first = prea;
-        if (prea > ref_slot.prea_last) ref_slot.prea_last = prea;
+      prea = u_maint.first_after(r, CmdPrea, w + 3);
+      if (prea < 0 || prea > w + update + 3) continue;
+      if (reference.prea_first < 0 || prea - w < reference.prea_first) begin
+        reference.prea_first = prea - w;
       end
-      if (sre >= 4 && sre <= update && sre > ref_slot.sre_last) ref_slot.sre_last = sre;
     end
-    ref_slot.ack = ack_rise - w;
+    reference.ack = ack_rise - w;
+    entry_last    = (sre_last > prea_last) ? sre_last : prea_last;
+    $display("%s: PREAs at w + %0d to w + %0d, last SRE at w + %0d, acknowledge at w + %0d", where,
+             reference.prea_first, reference.prea_last, reference.sre_last, reference.ack);
     test_check(acked && mstr_rise == ack_rise, $sformatf("%s: no acknowledge without a drop", where
                ));
-    test_check(ref_slot.prea_first >= 0, $sformatf("%s: no PREA in the reference slot", where));
-    $display("%s: PREAs at w + %0d to w + %0d, last SRE at w + %0d, acknowledge at w + %0d", where,
-             ref_slot.prea_first, ref_slot.prea_last, ref_slot.sre_last, ref_slot.ack);
+    test_check(reference.prea_first >= 0, $sformatf("%s: no PREA in the reference slot", where));
+    test_check(ack_rise >= w + longint'(update_drain(active_cfg)) + 3, $sformatf(
+               "%s: acknowledge at w + %0d, before w + D_upd + 3", where, ack_rise - w));
+    test_check(entry_last >= 0 && ack_rise >= entry_last + 3, $sformatf(
+               "%s: acknowledge at w + %0d, %0d cycles after the last PREA or SRE",
+               where,
+               ack_rise - w,
+               ack_rise - entry_last
+               ));
     test_check(!sr || entered == NumRanks, $sformatf(
                "%s: %0d ranks entered self-refresh", where, entered));
     return;
   end
 
-  // Acknowledge: none when the request was low three cycles before it
-  // would rise, else at most a late one that falls three cycles after the drop
-  if (drop <= w + ref_slot.ack - 3) begin
+  // Around the acknowledge
+  if (point inside {DropThreeBeforeAck, DropTwoBeforeAck, DropOneBeforeAck}) begin
+    test_check(
+        prea_last - w == reference.prea_last
+        && (sre_last < 0 ? -1 : sre_last - w) == reference.sre_last
+        && drop > prea_last && drop > sre_last,
+        $sformatf(
+        "%s: case not reached: last PREA at %s and SRE at %s against w + %0d and w + %0d",
+        where,
+        after_text(
+            prea_last, w
+        ),
+        after_text(
+            sre_last, w
+        ),
+        reference.prea_last,
+        reference.sre_last
+        ));
+  end
+  if (point inside {DropTwoBeforeAck, DropOneBeforeAck}) begin
+    test_check(
+        acked && mstr_rise == ack_rise && ack_rise >= drop + 1 && ack_rise <= drop + 2
+        && mstr_fall == drop + 3,
+        $sformatf(
+        "%s: acknowledge at %s to %s after a drop at w + %0d, wanted a rise at w + %0d or w + %0d and a fall at w + %0d",
+        where,
+        after_text(
+            mstr_rise, w
+        ),
+        after_text(
+            mstr_fall, w
+        ),
+        drop - w,
+        drop - w + 1,
+        drop - w + 2,
+        drop - w + 3
+        ));
+  end else if (drop <= w + reference.ack - 3) begin
     test_check(!acked && mstr_rise < 0, $sformatf(
                "%s: acknowledged at w + %0d after a drop at w + %0d", where, mstr_rise - w, drop - w
                ));
@@ -384,24 +500,13 @@ task automatic drop_point_slot(longint w, bit sr, drop_point_e point, inout drop
                ));
   end
 
-  // A self-refresh request low from P - 2 on, with P the last PREA of the
-  // slot, counts as high when the PREAs end. No rank owes a REF here, so
-  // its SREs can follow up to five cycles after the drop, every rank that
-  // entered takes SRX and the slot runs to its full length without a
-  // further grant. Any other drop gets no SRE, the controller update and an
-  // early end.
-  prea_last = -1;
-  for (int r = 0; r < NumRanks; r++) begin
-    longint prea;
-    prea = u_maint.first_after(r, CmdPrea, w + 3);
-    if (prea >= 0 && prea <= w + update + 3 && prea > prea_last) prea_last = prea;
-  end
-  if (prea_last < 0) prea_last = w + ref_slot.prea_last;
-  late = sr && drop >= prea_last - SreCutCycles;
+  // Self-refresh drop from P - 2 on
+  late = sr && prea_last >= 0 && drop >= prea_last - u_maint.SreCut;
   $display("%s: last PREA P at w + %0d, drop at P %s %0d, %s", where, prea_last - w,
            (drop < prea_last) ? "-" : "+", (drop < prea_last) ? prea_last - drop : drop - prea_last,
            late ? "SREs may follow" : "no SRE");
-  if (sr && point inside {DropAfterEntry, DropDecision}) begin
+  if (sr && point inside {DropAfterEntry, DropThreeBeforeAck, DropTwoBeforeAck, DropOneBeforeAck})
+  begin
     test_check(
         entered == NumRanks, $sformatf(
         "%s: %0d ranks entered self-refresh before the drop, case not reached", where, entered));
@@ -413,7 +518,7 @@ task automatic drop_point_slot(longint w, bit sr, drop_point_e point, inout drop
       sre = u_maint.first_after(r, CmdSre, w + 3);
       if (sre < 0 || sre > w + update + 3) continue;
       test_check(
-          sre <= drop + SreLastAfterDrop, $sformatf(
+          sre <= drop + u_maint.SreAfterDrop, $sformatf(
           "%s: SRE of rank %0d at w + %0d, %0d cycles after the drop", where, r, sre - w, sre - drop
           ));
       test_check(u_maint.first_after(r, CmdSrx, sre) inside {[sre + 1 : w + update + 3]}, $sformatf(
@@ -446,35 +551,53 @@ endtask
 
 task automatic test_phymstr_drop_points();
   /*verilator no_inline_task*/
-  cfg_t         cfg;
-  soft_region_t region;
-  int unsigned  frame;
-  longint       w;
-  drop_ref_t    ref_slot;
-  drop_point_e  points   [5];
+  cfg_t            cfg;
+  soft_region_t    region;
+  int unsigned     frame;
+  longint          w;
+  drop_reference_t reference;
+  drop_point_e     points    [7];
 
   cfg                  = soft_cfg("h3s1");
   cfg.refresh.ref_en   = 1'b1;
   cfg.refresh.upd_slot = 10'(DropUpdSlot);
   frame                = 8 * frame_window(cfg);
-  start_watchdog(16 * frame);
+  start_watchdog(48 * frame);
   ctrlupd_ack_mode   = CtrlupdAckPulse;
   ctrlupd_ack_cycles = 4;
   bring_up(cfg);
+
   region = '{selects: 1, banks: 2, rows: 2, cols: 8};
   soft_preload(6, region);
   preload(0, 1, 4);
   axi_wait_all(20000);
 
-  points = '{DropNone, DropBefore, DropPrea, DropAfterEntry, DropDecision};
+  // Drop slot, order slot and the PHY master after it
+  // No rank owes a REF at a drop slot, so every request counts as taken.
+  points = '{
+      DropNone,
+      DropBefore,
+      DropPrea,
+      DropAfterEntry,
+      DropThreeBeforeAck,
+      DropTwoBeforeAck,
+      DropOneBeforeAck
+  };
   next_update_start(w);
   for (int kind = SelfRefresh ? 1 : 0; kind >= 0; kind--) begin
-    ref_slot = '{default: -1};
+    reference = '{default: -1};
     foreach (points[k]) begin
+      string where;
       w += frame;
-      drop_point_slot(w, kind == 1, points[k], ref_slot);
+      drop_point_slot(w, kind == 1, points[k], reference);
+      where = $sformatf("%s: %s request, %s", test_name, (kind == 1) ? "self-refresh" : "plain",
+                        points[k].name());
+      w += frame;
+      drop_order_slot(w, 1'b1, where);
+      w += frame;
     end
   end
+
   wait_until(w + frame);
   test_check(u_sb.model.bytes_checked > 0, "no read data was checked");
   for (int r = 0; r < NumRanks; r++) check_ref_between_sr(r);
