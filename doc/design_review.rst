@@ -1579,7 +1579,13 @@ of the maintenance tests at seeds 130 to 140 failed only in the 44 runs of
 the listed target 3 misses, and unit_ref with its final checker passed at
 directed seeds 1000 to 1059 and at seeds 1 to 60 in both builds. P
 below is the DFI cycle of the last PREA of the slot and c the first cycle in
-which dfi_phymstr_req is low.
+which dfi_phymstr_req is low. The tests were then run against five faults
+planted in copies of the sequencer (the previous version, an SRE after a
+drop before it, the hold one cycle longer, PREA requests withdrawn at a
+drop, and no acknowledge for a drop in the decision cycle). Each fault
+fails the unit bench at seeds 1001 to 1003 through a rule of the bench, and
+a top-level drop test, the longer hold there only through
+a_held_on_request.
 
 .. list-table:: Live PHY master review
    :header-rows: 1
@@ -1602,8 +1608,9 @@ which dfi_phymstr_req is low.
        request is still high at the second REF check, so it waits for the
        REF, the hold is high for c - P + 3 cycles and the request is not
        taken.
-     - phymstr_drop_ref_wait seeds 1 and 2, unit_ref seeds 1001 to
-       1003 (four drops in the tXS wait each), scratch test
+     - phymstr_drop_ref_wait seeds 1 and 2 (before P - 2) and 3 (at
+       P - 2), unit_ref seeds 1001 to 1003 (four drops in the tXS wait
+       each), scratch test
    * - 2
      - Drops before the slot, during PREA, at the acknowledge of the last
        PREA and one cycle later, during SRE, after all SREs, in the grant
@@ -1616,8 +1623,9 @@ which dfi_phymstr_req is low.
        to w + U. A drop in the decision cycle or the first grant cycle gives
        an acknowledge that rises in c + 2 or c + 1 and falls in c + 3, then
        SRX and no further grant.
-     - phymstr_drop_points (full and min), unit_ref seeds 1001 to 1003
-       and 1001 min, scratch test (c from w - 2 to w + 29)
+     - phymstr_drop_points in both builds (acknowledge for drops one and
+       two cycles before it, none three cycles before), unit_ref seeds
+       1001 to 1003 and 1001 min, scratch test (c from w - 2 to w + 29)
    * - 3
      - A withdrawn SRE request acknowledged one or two cycles after the
        withdrawal, the SRX ranks, the grant spacing and tXS.
