@@ -67,15 +67,6 @@ function automatic int grants_in(longint lo, longint hi);
   return count;
 endfunction
 
-function automatic int sre_ranks_in(longint lo, longint hi);
-  int count;
-  count = 0;
-  for (int r = 0; r < NumRanks; r++) begin
-    if (u_maint.first_after(r, CmdSre, lo - 1) inside {[lo : hi]}) count++;
-  end
-  return count;
-endfunction
-
 function automatic string offsets_of(cmd_e kind, longint w, longint lo, longint hi);
   string text;
   text = "";
@@ -87,14 +78,15 @@ function automatic string offsets_of(cmd_e kind, longint w, longint lo, longint 
   return text;
 endfunction
 
-// Ranks with a PREA in cycles [lo, hi], and the last such PREA or -1
-function automatic int prea_ranks(longint lo, longint hi, output longint last);
+// Ranks with a command of a kind in cycles [lo, hi], and the last such
+// command or -1
+function automatic int ranks_with(cmd_e kind, longint lo, longint hi, output longint last);
   int count;
   count = 0;
   last  = -1;
   for (int r = 0; r < NumRanks; r++) begin
     longint at;
-    at = u_maint.first_after(r, CmdPrea, lo - 1);
+    at = u_maint.first_after(r, kind, lo - 1);
     if (at < 0 || at > hi) continue;
     count++;
     if (at > last) last = at;
@@ -121,9 +113,9 @@ task automatic drop_order_slot(longint w, bit taken, string where);
   join
   wait_until(w + frame + update + 8);
 
-  upd_rise  = grant_in(1, w, w + update, fall);
-  mstr_rise = grant_in(2, w, w + update, fall);
-  after     = grant_in(2, w + frame, w + frame + update, fall);
+  upd_rise  = grant_in(u_maint.GrantPhyUpd, w, w + update, fall);
+  mstr_rise = grant_in(u_maint.GrantPhyMstr, w, w + update, fall);
+  after     = grant_in(u_maint.GrantPhyMstr, w + frame, w + frame + update, fall);
   $display("%s: next slot at w %0d: phyupd_ack at %s, phymstr_ack at %s, in the slot after at %s",
            where, w, after_text(upd_rise, w), after_text(mstr_rise, w), after_text(after, w + frame
            ));
@@ -165,6 +157,7 @@ task automatic test_phymstr_drop_ref_wait();
   longint       xs_cycles;
   longint       drop;
   longint       prea_last;
+  longint       sre_at;
   int           aim;
   int           preas;
   int           failures_start;
@@ -229,7 +222,7 @@ task automatic test_phymstr_drop_ref_wait();
   // Reached
   srx   = u_maint.first_after(3, CmdSrx, w - DropReadLead);
   prea  = u_maint.first_after(3, CmdPrea, srx);
-  preas = prea_ranks(w + 4, w + update + 3, prea_last);
+  preas = ranks_with(CmdPrea, w + 4, w + update + 3, prea_last);
   $display("%s: window start %0d, SRX of rank 3 at %s, its next PREA at %s, drop at w + %0d",
            test_name, w, after_text(srx, w), after_text(prea, w), drop - w);
   $display("%s: PREA per rank at w +%s, SRE per rank at w +%s", test_name, offsets_of(
@@ -259,13 +252,14 @@ task automatic test_phymstr_drop_ref_wait();
              "case not reached: drop at w + %0d, P at %s", drop - w, after_text(prea_last, w)));
 
   // Slot outcome
-  ctrl_rise = grant_in(0, w, w + update - 1, fall);
-  mstr_rise = grant_in(2, w, w + update + 3, fall);
+  ctrl_rise = grant_in(u_maint.GrantCtrl, w, w + update - 1, fall);
+  mstr_rise = grant_in(u_maint.GrantPhyMstr, w, w + update + 3, fall);
   $display("%s: ctrlupd_req rises at %s, phymstr_ack at %s", test_name, after_text(ctrl_rise, w),
            after_text(ack_rise, w));
   test_check(ctrl_rise >= 0, "no controller update in the slot of the dropped request");
   test_check(!acked && mstr_rise < 0, "the dropped request was acknowledged");
-  test_check(sre_ranks_in(w + 1, w + update + 3) == 0, "SRE in the slot of the dropped request");
+  test_check(ranks_with(CmdSre, w + 1, w + update + 3, sre_at) == 0,
+             "SRE in the slot of the dropped request");
   test_check(vd_assert_pkg::failures == failures_start, $sformatf(
              "%0d assertion failures, the last by %s",
              vd_assert_pkg::failures - failures_start,
@@ -387,17 +381,11 @@ task automatic drop_point_slot(longint w, bit sr, drop_point_e point,
   axi_wait(0, 20000);
   axi_wait(6, 20000);
 
-  mstr_rise    = grant_in(2, w, w + update, mstr_fall);
-  ctrl_rise    = grant_in(0, w, w + update - 1, fall);
-  entered      = sre_ranks_in(w + 4, w + update + 3);
+  mstr_rise    = grant_in(u_maint.GrantPhyMstr, w, w + update, mstr_fall);
+  ctrl_rise    = grant_in(u_maint.GrantCtrl, w, w + update - 1, fall);
+  entered      = ranks_with(CmdSre, w + 4, w + update + 3, sre_last);
   first_normal = u_maint.first_normal_from(w + 4);
-  preas        = prea_ranks(w + 4, w + update + 3, prea_last);
-  sre_last     = -1;
-  for (int r = 0; r < NumRanks; r++) begin
-    longint at;
-    at = u_maint.first_after(r, CmdSre, w + 3);
-    if (at >= 0 && at <= w + update + 3 && at > sre_last) sre_last = at;
-  end
+  preas        = ranks_with(CmdPrea, w + 4, w + update + 3, prea_last);
   $display("%s: w %0d, drop at w + %0d, PREA at w +%s, SRE at w +%s, SRX at w +%s", where, w,
            drop - w, offsets_of(CmdPrea, w, w + 4, w + update + 3), offsets_of(
            CmdSre, w, w + 4, w + update + 3), offsets_of(CmdSrx, w, w + 4, w + update + 3));

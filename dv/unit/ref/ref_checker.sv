@@ -220,6 +220,26 @@ module ref_checker
     return 1'b0;
   endfunction
 
+  function automatic bit any_prea();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (upd_prea[r]) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  function automatic bit every_prea();
+    for (int r = 0; r < NumRanks; r++) begin
+      if (!upd_prea[r]) return 1'b0;
+    end
+    return 1'b1;
+  endfunction
+
+  // Last unit cycle for the last PREA of a self-refresh PHY master, X_upd + 3
+  // before the slot ends
+  function automatic longint sr_prea_deadline();
+    return upd_start - 1 + upd_len - exit_len - 3;
+  endfunction
+
   function automatic longint longest(input longint a, input longint b);
     return (a > b) ? a : b;
   endfunction
@@ -596,19 +616,13 @@ module ref_checker
   // commands are pending, also after it drops
   function automatic bit sr_prea_late();
     if (!master_served() || !upd_master_sr) return 1'b0;
-    for (int r = 0; r < NumRanks; r++) begin
-      if (!upd_prea[r]) return 1'b1;
-    end
-    return last_prea >= upd_start - 1 + upd_len - exit_len - 3;
+    return !every_prea() || last_prea >= sr_prea_deadline();
   endfunction
 
   // Self-refresh request dropped at P - 2 or later with no REF owed
   function automatic bit late_sr_drop();
-    bit all_prea;
     if (!master_served() || !upd_master_sr || upd_acked || master_low < 0) return 1'b0;
-    all_prea = 1'b1;
-    for (int r = 0; r < NumRanks; r++) all_prea &= upd_prea[r];
-    return all_prea && master_low > last_prea && !owed_prea;
+    return every_prea() && master_low > last_prea && !owed_prea;
   endfunction
 
   // First unit cycle in which a grant may be driven after the last PREA or
@@ -654,26 +668,18 @@ module ref_checker
   // self-refresh request held back for a REF does not count, and one that
   // drops after the decision of the last PREA is held back as if still high.
   function automatic order_e order_of_slot();
-    bit all_prea, some_prea;
     if (master_state == MasterNone || master_state == MasterDeferred) return OrderFree;
     if (upd_acked) return OrderTaken;
     if (master_state == MasterEither || upd_down) return OrderUnknown;
     if (upd_master_sr && !SelfRefresh) return OrderFree;
     if (!upd_master_sr || !cfg_i.refresh.ref_en) return OrderTaken;
-    all_prea  = 1'b1;
-    some_prea = 1'b0;
-    for (int r = 0; r < NumRanks; r++) begin
-      all_prea &= upd_prea[r];
-      some_prea |= upd_prea[r];
-    end
     if (master_low >= 0) begin
-      if (owed_start && !some_prea) return OrderUnknown;
-      if (!all_prea || master_low <= last_prea || !owed_prea) return OrderTaken;
-    end else if (owed_start && !some_prea) begin
+      if (owed_start && !any_prea()) return OrderUnknown;
+      if (!every_prea() || master_low <= last_prea || !owed_prea) return OrderTaken;
+    end else if (owed_start && !any_prea()) begin
       return OrderFree;
     end
-    if (all_prea && owed_prea && !any_sre() && last_prea < upd_start - 1 + upd_len - exit_len - 3)
-      return OrderFree;
+    if (every_prea() && owed_prea && !any_sre() && last_prea < sr_prea_deadline()) return OrderFree;
     return OrderUnknown;
   endfunction
 

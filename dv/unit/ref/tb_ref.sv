@@ -566,13 +566,6 @@ module tb_ref;
     return 1'b1;
   endfunction
 
-  function automatic bit any_prea();
-    for (int r = 0; r < NumRanks; r++) begin
-      if (u_check.upd_prea[r]) return 1'b1;
-    end
-    return 1'b0;
-  endfunction
-
   // Returns in the decision cycle of the slot's last PREA, after the
   // arbiter's falling edge, so that a drop still counts for that cycle
   task automatic wait_last_prea(input longint limit, output longint decided);
@@ -670,7 +663,7 @@ module tb_ref;
       end
       DropInPrea: begin
         wait_cycle(start);
-        while (!any_prea() && cycle < limit) @(negedge clk);
+        while (!u_check.any_prea() && cycle < limit) @(negedge clk);
         repeat (offset) @(negedge clk);
       end
       DropInExit: begin
